@@ -1,0 +1,48 @@
+# ============================================================================
+# Makefile
+# Build, lint, test and implementation targets
+# ============================================================================
+
+PYTHON     ?= python3
+BUILD      ?= build
+TOP        := ofg_top
+INCDIR     := rtl/include
+SHIP_FLIST := rtl/ofg_top.f
+
+.PHONY: ci lint lint-verilator lint-slang test elab mutants model synth pnr clean
+
+ci:
+	$(PYTHON) dv/ci.py
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall -I$(INCDIR) -f $(SHIP_FLIST) --top-module $(TOP)
+
+lint-slang:
+	slang -I$(INCDIR) -f $(SHIP_FLIST) --top $(TOP) -Weverything -Wno-unused-but-set-net \
+	  --error-limit 50 -q
+
+test:
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/test
+
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
+	$(PYTHON) syn/elab_check.py $(BUILD)/elab/elab.log
+
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
+
+model:
+	bash dv/murphi/run_models.sh $(BUILD)/model
+
+synth:
+	mkdir -p $(BUILD)/synth
+	bash syn/synth.sh $(BUILD)/synth
+
+pnr:
+	bash syn/pnr.sh $(BUILD)/pnr
+
+clean:
+	rm -rf $(BUILD)

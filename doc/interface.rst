@@ -1,0 +1,1029 @@
+=====================================
+offing-gbdt Interface Specification
+=====================================
+
+1. Design
+=========
+
+offing-gbdt scores every message of one UDP market-data feed with a
+gradient-boosted tree ensemble while the message is still arriving. Frames
+enter on a 64-bit XGMII receive interface. Message fields become signed 16-bit
+features as their last byte arrives, 512 comparator lanes evaluate up to 2,048
+nodes in 16 to 128 trees, and a buy or sell decision becomes a trigger record
+on a 128-bit AXI4-Stream port. Each trigger is followed by one confirm or
+cancel record once the frame's FCS is known. A host drives the block through
+commands written over AXI4-Lite, and the block fetches profile images from
+host memory over AXI4.
+
+The block has one clock, ``clk``, at 390.625 MHz. All ports are synchronous to
+it. Every number in this document that describes time is in ``clk`` cycles.
+
+2. Ports
+========
+
+The top level ``ofg_top`` has the ports in the table below. Directions are
+seen from the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 390.625 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Reset, active low, asynchronous assert, synchronized release
+   * - ``xgmii_rxd``
+     - in
+     - 64
+     - XGMII receive data, lane 0 in bits 7:0 is first on the wire
+   * - ``xgmii_rxc``
+     - in
+     - 8
+     - XGMII receive control, bit i marks lane i as a control character
+   * - ``tod_ns``
+     - in
+     - 64
+     - Time of day in nanoseconds
+   * - ``s_axil_*``
+     - in/out
+     - 32-bit data, 16-bit address
+     - AXI4-Lite subordinate: ``awaddr awprot awvalid awready wdata wstrb
+       wvalid wready bresp bvalid bready araddr arprot arvalid arready rdata
+       rresp rvalid rready``
+   * - ``m_axi_*``
+     - in/out
+     - 128-bit data, 64-bit address, 4-bit ID
+     - AXI4 manager with all five channels (``ar r aw w b``), incrementing
+       bursts of 16-byte beats
+   * - ``m_axis_tdata``
+     - out
+     - 128
+     - Trigger, confirm and cancel records
+   * - ``m_axis_tvalid``, ``m_axis_tready``, ``m_axis_tlast``
+     - out, in, out
+     - 1
+     - AXI4-Stream handshake, ``tlast`` is 1 on every beat
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, level, high while an unmasked cause is set
+
+2.1 Port timing
+---------------
+
+``xgmii_rxd`` and ``xgmii_rxc`` are sampled on every rising edge and are never
+stalled. ``tod_ns`` is sampled in the cycle that carries a frame's start
+character, and that sample is the frame's time stamp. All AXI ports follow the
+AXI4 and AXI4-Stream handshake rules. Reads on ``m_axi`` use ``arsize`` 4,
+``arburst`` INCR, never cross a 4 KB boundary and keep at most 16 reads in
+flight. The AXI4 write channels are reserved for the decision log and are idle
+in this build (``awvalid`` and ``wvalid`` 0, ``bready`` 1).
+
+3. Reset
+========
+
+There is one clock domain, so a reset is always a reset of the whole block.
+``rst_n`` is released through a two-stage synchronizer, so the logic leaves
+reset two cycles after ``rst_n`` rises. While ``rst_n`` or the synchronized
+reset is low, no port accepts a transfer: ``s_axil_awready``,
+``s_axil_wready``, ``s_axil_arready``, ``m_axi_rready``, ``m_axis_tvalid`` and
+``m_axi_arvalid`` are 0, and received XGMII words are ignored. A frame whose
+start character arrives in the first cycle after the synchronized release is
+received. A frame cut by reset is lost.
+
+After reset both profile banks are empty and not clean, no bank is active, the
+epoch is 0, the instrument map is empty and every slot state is zero, every
+regulator is closed (σ = 0, no tokens), the engine is not halted, and every
+queue and FIFO is empty. Registers take the reset values of section 8.
+
+4. Receive path
+===============
+
+4.1 Frames
+----------
+
+A frame starts with ``/S/`` (0xFB) in lane 0 or lane 4, followed by six
+preamble bytes 0x55 and the SFD 0xD5, and ends with ``/T/`` (0xFD) in any lane.
+A frame with a bad preamble is ignored. The table lists the checks applied to
+every frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+     - Outcome when it fails
+   * - FCS
+     - CRC-32 of IEEE 802.3
+     - Frame bad
+   * - Control characters
+     - ``/E/`` or any other control character inside the frame
+     - Frame bad
+   * - Length
+     - 64 to 1518 bytes with FCS, 1522 with one 802.1Q tag
+     - Frame bad
+   * - VLAN
+     - Untagged accepted if VLAN[0], tagged (TPID 0x8100) if VLAN[1], VID
+       equal to VLAN[27:16] if VLAN[2]
+     - Datagram dropped, FILTER count
+   * - IPv4 header
+     - EtherType 0x0800, version 4, IHL of 5 or more (options skipped),
+       header checksum, total length at least IHL × 4 + 8, MF 0 and fragment
+       offset 0, protocol 17
+     - Datagram dropped, HEADER count
+   * - Destination
+     - Destination address equal to an enabled GROUP register, UDP
+       destination port equal to UDP_PORT
+     - Datagram dropped, FILTER count
+   * - UDP length
+     - Equal to the IP total length minus the IP header length
+     - Datagram dropped, HEADER count
+   * - Truncation
+     - Frame holds at least the IP total length
+     - Frame bad
+
+A datagram that passes the header checks is admitted only if the payload FIFO
+(4 KB) can hold its whole UDP payload. Otherwise it is dropped whole and
+counted (ADMIT count), so a datagram is either evaluated completely or not at
+all. Bytes after the IP total length are Ethernet padding and are ignored.
+
+A frame is bad when its FCS, control characters, length or truncation check
+fails. Its messages are still evaluated, and every trigger of the frame is
+cancelled (section 7.4). State updates of its messages are not undone.
+
+4.2 Feed header and messages
+----------------------------
+
+The UDP payload begins with a feed header of FEED.hdr_len bytes. The header
+sequence is the big-endian field of FEED.seq_width bytes (1 to 8, 0 means 8)
+at header byte FEED.seq_off. Only its low 32 bits are used. After the header,
+messages follow back to back. Each message has a two-byte big-endian length
+prefix L and a body of L bytes. Message i of the datagram, counting from 0,
+has the sequence (header sequence + i) mod 2^32.
+
+A length prefix of 0 ends the datagram's messages, and the rest of the payload
+is ignored. A message whose L bytes run past the end of the UDP payload, or
+whose template has a field past its L bytes, is aborted. A message too short
+to hold its type byte is aborted as well. An aborted message lands no more
+features and gets decision none with the ABORT flag.
+
+The type byte is body byte FEED.type_off. It is looked up in the 16-entry type
+table of the message's bank, and the matching entry selects the template. A
+type with no entry is unknown. Body byte 0 is the byte after the length
+prefix.
+
+4.3 Templates and fields
+------------------------
+
+A template has up to 32 entries. An entry is a message field, a derived
+feature or a constant (section 10.5 gives the encoding). A field has a body
+offset, a width of 1 to 8 bytes, a byte order and a sign. Its bytes are
+assembled in the given order and sign- or zero-extended to a 64-bit value x.
+A field may also carry one role: key (the low 32 bits of x), price or size (x
+itself). A field with the land bit set becomes feature ``feature_id`` through
+that feature's quantizer. A field lands in the receive cycle that carries its
+last byte. Fields must appear in the template in order of their last byte.
+
+A constant entry lands the 16-bit value in its entry, without a quantizer,
+together with the entries before it. A derived entry is landed from the
+instrument state (section 5). Every feature id lands at most once per message.
+
+4.4 Quantizer
+-------------
+
+Each bank holds a quantizer for each of the 64 features, a signed 64-bit
+offset and a shift of 0 to 63. The feature value is
+
+.. code-block:: text
+
+   q = sat16((x - offset) >>> shift)
+
+The subtraction is exact (65 bits), the shift is arithmetic, and sat16 limits
+the result to the range -32768 to 32767.
+
+5. Instrument state
+===================
+
+5.1 Key map
+-----------
+
+The key map holds up to 8,192 keys in two ways of 1,024 buckets with four
+entries each. An entry holds a 32-bit key, a 12-bit slot and a valid bit. The
+bucket of key k in way 0 is h0(k) and in way 1 is h1(k), where ``^`` is
+bitwise exclusive or and ``{}`` is concatenation.
+
+.. code-block:: text
+
+   h0(k) = k[9:0]  ^ k[19:10] ^ k[29:20]           ^ {8'b0, k[31:30]}
+   h1(k) = k[14:5] ^ k[24:15] ^ {k[4:0], k[31:27]} ^ {8'b0, k[26:25]}
+
+A lookup compares the key with all eight entries of its two buckets.
+``inst_map`` updates the entry of a key that is present. Otherwise it inserts
+the key into the bucket with fewer valid entries, way 0 on a tie, at the
+lowest free entry. It fails with MAP_FULL, leaving the map unchanged, when
+both buckets are full. There is no relocation. ``inst_unmap`` removes a key
+and fails with NOT_MAPPED when it is absent.
+
+5.2 Slot state
+--------------
+
+Each of the 4,096 slots holds the fields in the table. ``inst_map`` writes the
+slot's group and enable, and with ``reset_state`` set it clears the other
+fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - last_price
+     - 48
+     - Price of the last update, low 48 bits
+   * - last_size
+     - 32
+     - Size of the last update, low 32 bits
+   * - ewma
+     - 48
+     - EWMA of the price
+   * - last_time
+     - 32
+     - Time stamp of the last update, ``tod_ns[31:0]`` at the frame start
+   * - group
+     - 6
+     - Regulator group of the instrument
+   * - enable
+     - 1
+     - Triggers allowed
+
+A message is mapped when its template has a key field and the key is in the
+map. A mapped message updates its slot when the last of its template's key,
+price and size fields has been extracted. A message aborted before that point
+makes no update. The update, with t the message's time stamp, price p and size
+s as 64-bit values and k the EWMA setting of the message's bank, is
+
+.. code-block:: text
+
+   last_time  = t[31:0]
+   last_price = p[47:0]                                     (template has a price)
+   ewma       = trunc48(sext(ewma) + ((p - sext(ewma)) >>> k))   (template has a price)
+   last_size  = s[31:0]                                     (template has a size)
+
+The arithmetic is 64-bit two's complement. Back-to-back messages on one slot,
+also across datagrams, each see the previous message's update.
+
+5.3 Derived features
+--------------------
+
+A derived entry selects one of six values, computed from the slot state before
+the message's own update. An unmapped message uses a zero state and makes no
+update. Each value is quantized with its feature's quantizer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Select
+     - Value
+   * - 0
+     - sext(last_price)
+   * - 1
+     - last_size
+   * - 2
+     - sext(ewma)
+   * - 3
+     - p - sext(last_price)
+   * - 4
+     - p - sext(ewma)
+   * - 5
+     - (t[31:0] - last_time) mod 2^32
+
+6. Evaluation
+=============
+
+6.1 Trees and shapes
+--------------------
+
+The profile selects one of four shapes. The 2,048 leaves form 16 groups of 128,
+and every group holds whole trees.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Shape
+     - Depth d
+     - Trees
+     - Trees per group
+     - Group position of a node
+   * - 0
+     - 4
+     - 128
+     - 8
+     - {tree[2:0], heap[3:0]}
+   * - 1
+     - 5
+     - 64
+     - 4
+     - {tree[1:0], heap[4:0]}
+   * - 2
+     - 6
+     - 32
+     - 2
+     - {tree[0], heap[5:0]}
+   * - 3
+     - 7
+     - 16
+     - 1
+     - heap[6:0]
+
+Nodes are numbered in heap order from 1 at the root, and the children of node
+h are 2h (left) and 2h + 1 (right). Leaf j of a tree, counting from 0 at the
+left, is heap index 2^d + j, and its index in the group is {tree, j}. Global
+tree number = group × trees per group + tree. A message goes right at a node
+when the node's feature value is greater than its signed 16-bit threshold.
+
+6.2 Resolution rule
+-------------------
+
+Nodes are applied in any order. Each node that sends the message right removes
+the leaves of its left subtree from the tree's alive set. A tree is resolved
+as soon as every node whose left subtree holds the tree's leftmost alive leaf
+has been evaluated, and the tree then exits at that leaf. These nodes are the
+nodes of the path from the root to that leaf at which the path goes left. The
+exit leaf is always the leaf that full evaluation would reach.
+
+6.3 Score and decision
+----------------------
+
+A leaf is a signed 16-bit value. The score is the signed 24-bit sum of the exit
+leaves of all trees. The profile holds a buy threshold B and a sell threshold
+S, with S < B. The decision on the score is buy when score ≥ B, sell when
+score ≤ S, and none otherwise. A message that is aborted, of unknown type or
+without an active bank gets decision none.
+
+The block keeps a lower bound L and an upper bound U per message. They start at
+the sums of every tree's minimum and maximum leaf, and each exit moves them by
+the leaf's distances to its tree's minimum and maximum. When every tree has
+exited, L = U = score. Early decision on the bounds is a profile flag that is
+reserved in this build, and decisions are taken on the full score.
+
+7. Triggers
+===========
+
+7.1 Regulators
+--------------
+
+Each of the 64 group regulators and the global regulator follows the (σ, ρ)
+flow regulation of "Design and Implementation of AXI-based Network-on-Chip
+Systems for Flow Regulation", section 2.5. A regulator holds σ (0 to 255),
+ρ = num/den (num ≤ den ≤ 255, den ≥ 1), a token count and a fraction. Every
+cycle in which tokens < σ, the fraction grows by num, and when it reaches den,
+den is subtracted and one token is added. At σ tokens the fraction is held at
+zero. ``reg_set`` keeps the token count, limited to the new σ, and clears the
+fraction, so it never refills or overdraws the bucket.
+
+7.2 Admission
+-------------
+
+Messages retire in message order, and each decision is offered for admission
+once. A decision is admitted as a trigger when all of these hold:
+
+* it is buy or sell,
+* the message is mapped, its slot is enabled, and it carries none of the
+  flags ABORT, UNKNOWN, NO_MODEL or CANARY,
+* the slot's group regulator and the global regulator each hold a token,
+* the engine is not halted,
+* the output stage holds no trigger,
+* the outstanding-trigger table (64 entries) has a free entry.
+
+A decision that is not admitted is suppressed and counted once, under the
+first failing reason of the list: halted, disabled or unmapped, no group
+token, no global token, output busy, table full. The two tokens are taken at
+the AXI4-Stream handshake of the trigger record. The token count never goes
+below zero. A trigger has left once ``m_axis_tvalid`` is asserted with it.
+
+7.3 Records
+-----------
+
+Every stream beat is one 128-bit record, with ``tlast`` set. The fields are
+given in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Trigger
+     - Confirm, cancel
+   * - 127:126
+     - kind
+     - 1
+     - 2 confirm, 3 cancel
+   * - 125:124
+     - side
+     - 1 buy, 2 sell
+     - side of the trigger
+   * - 123
+     - early
+     - 0 in this build
+     - 0
+   * - 122:111
+     - slot
+     - instrument slot
+     - slot of the trigger
+   * - 110:79
+     - seq
+     - message sequence
+     - sequence of the trigger
+   * - 78:55
+     - score
+     - signed score
+     - 0
+   * - 54:39
+     - epoch
+     - epoch of the message
+     - epoch of the trigger
+   * - 38:0
+     - stamp
+     - ``tod_ns[38:0]`` at the frame's start character
+     - stamp of the trigger
+
+A trigger record has strict priority over confirm and cancel records.
+
+7.4 Confirm and cancel
+----------------------
+
+When a frame's status is known and every message of the frame has retired,
+each trigger of the frame that has left gets a confirm if the frame is good or
+a cancel if it is bad. A frame's status is delivered in message order after
+its last message, also when the FCS arrives long after that message was
+decided. Every trigger gets exactly one confirm or cancel.
+
+7.5 Halt
+--------
+
+``eng_halt`` acts at its doorbell write. From the next cycle no decision is
+admitted. A trigger already presented on the stream completes its handshake
+and then gets a cancel. Every trigger that has left without its confirm or
+cancel gets a cancel, and nothing more is sent for it. Tokens are not
+refunded. ``eng_resume`` reopens admission.
+
+8. Registers
+============
+
+The AXI4-Lite port decodes the byte addresses in the table. Every register is
+32 bits wide and word aligned. An access to an unlisted address returns SLVERR,
+a read of it returns 0 and a write has no effect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0000
+     - ID
+     - RO
+     - 0x4F464731
+     - Block identifier
+   * - 0x0004
+     - VERSION
+     - RO
+     - 0x00010000
+     - Register map version
+   * - 0x0010
+     - IRQ_STATUS
+     - RO, W1C
+     - 0
+     - Bit 0 status word available (level), bit 1 doorbell refused (sticky)
+   * - 0x0014
+     - IRQ_MASK
+     - RW
+     - 0
+     - Interrupt enables, bit per cause
+   * - 0x0020
+     - ENGINE
+     - RO
+     - 0
+     - Bit 0 halted, bit 1 active bank valid, bit 2 active bank, bit 3 commit
+       armed, bits 31:16 epoch
+   * - 0x0024
+     - BANKS
+     - RO
+     - 0
+     - Byte b for bank b: bit 0 clean, bit 1 canary passed, bit 2 active,
+       bit 3 draining, bit 4 loading, bit 5 intact previous bank
+   * - 0x0100 to 0x011C
+     - DESC0 to DESC7
+     - RW
+     - 0
+     - Command staging window
+   * - 0x0120
+     - DOORBELL
+     - WO
+     - 
+     - A write pushes the staged descriptor
+   * - 0x0124
+     - CREDIT
+     - RO, W1C
+     - 16
+     - Bits 4:0 free command credits, bit 8 doorbell refused (sticky)
+   * - 0x0128
+     - STATUS
+     - RO, pop
+     - 0
+     - Oldest status word; a read removes it, an empty FIFO reads 0
+   * - 0x012C
+     - STATUS_CNT
+     - RO
+     - 0
+     - Unread status words
+   * - 0x0200
+     - FEED
+     - RW
+     - 0x00040010
+     - hdr_len 7:0, seq_off 15:8, seq_width 19:16, type_off 31:24
+   * - 0x0204
+     - UDP_PORT
+     - RW
+     - 0
+     - UDP destination port 15:0
+   * - 0x0208
+     - VLAN
+     - RW
+     - 0x00000003
+     - Bit 0 accept untagged, bit 1 accept tagged, bit 2 match VID, VID
+       27:16
+   * - 0x0210
+     - GROUP_EN
+     - RW
+     - 0
+     - Enable bit per GROUP register
+   * - 0x0220 to 0x023C
+     - GROUP0 to GROUP7
+     - RW
+     - 0
+     - Accepted IPv4 destination addresses
+   * - 0x0400 to 0x047C
+     - STATS0 to STATS31
+     - RO
+     - 0
+     - Event counters, wrapping, listed in section 8.1
+
+8.1 Statistics
+--------------
+
+The counters count the events in the table. Counters 24 to 31 are reserved and
+read 0. The interrupt registers reserve bits 31:2 for later causes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Event
+   * - 0
+     - Frame received
+   * - 1
+     - Bad FCS
+   * - 2
+     - Error character
+   * - 3
+     - Runt or oversize frame
+   * - 4
+     - Datagram header error
+   * - 5
+     - Datagram filtered
+   * - 6
+     - Datagram dropped by admission
+   * - 7
+     - Datagram admitted
+   * - 8 to 15
+     - Message events, see table 8.2
+   * - 16
+     - Trigger sent
+   * - 17
+     - Suppressed, halted
+   * - 18
+     - Suppressed, disabled or unmapped
+   * - 19
+     - Suppressed, no group token
+   * - 20
+     - Suppressed, no global token
+   * - 21
+     - Suppressed, output busy
+   * - 22
+     - Suppressed, table full
+   * - 23
+     - Cancel record sent
+
+9. Commands
+===========
+
+9.1 Doorbell and credit
+-----------------------
+
+The host writes a descriptor into DESC0 to DESC7 and then writes DOORBELL.
+``eng_halt`` and ``eng_resume`` act at the doorbell, are never refused and
+write no status word. Every other doorbell is accepted only while queued
+commands, running commands and unread status words together number fewer than
+16. A refused doorbell sets CREDIT bit 8 and IRQ_STATUS bit 1 and queues
+nothing. An accepted command writes exactly one status word.
+
+Commands are dispatched by unit: model commands, map edits and regulator
+commands each run in queue order within their unit, and a command waiting for
+a busy unit never holds back another unit's commands. An unknown opcode is
+answered with BAD_OPCODE.
+
+9.2 Descriptor
+--------------
+
+The descriptor fields are given in the table. Unused fields should be 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - DESC0
+     - 3:0
+     - opcode
+   * - DESC0
+     - 15:8
+     - tag, returned in the status word
+   * - DESC0
+     - 16
+     - bank
+   * - DESC0
+     - 17
+     - force (``mdl_commit``)
+   * - DESC0
+     - 18
+     - next (``mdl_commit``, switch at the next message)
+   * - DESC0
+     - 19
+     - enable (``inst_map``)
+   * - DESC0
+     - 20
+     - reset_state (``inst_map``)
+   * - DESC1
+     - 31:0
+     - ``mdl_load``: source address low; ``mdl_commit``: target sequence;
+       ``inst_map``, ``inst_unmap``: key; ``reg_set``: regulator index 6:0
+       (0 to 63 group, 64 global)
+   * - DESC2
+     - 31:0
+     - ``mdl_load``: source address high; ``inst_map``: slot 11:0, group
+       21:16; ``reg_set``: σ 7:0, num 15:8, den 23:16
+   * - DESC3
+     - 31:0
+     - ``mdl_load``: length in bytes
+   * - DESC4
+     - 31:0
+     - ``mdl_load``: expected CRC-32
+
+The opcodes are listed in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Command
+   * - 1
+     - ``mdl_load bank src len crc``
+   * - 2
+     - ``mdl_canary bank src count`` (reserved, answered UNSUPPORTED)
+   * - 3
+     - ``mdl_commit bank target|next force``
+   * - 4
+     - ``mdl_rollback``
+   * - 5
+     - ``inst_map key slot group enable reset_state``
+   * - 6
+     - ``inst_unmap key``
+   * - 7
+     - ``reg_set index sigma num den``
+   * - 8
+     - ``eng_halt``
+   * - 9
+     - ``eng_resume``
+
+9.3 Status word
+---------------
+
+A status word has bit 31 set, the opcode in bits 27:24, the tag in bits 23:16,
+the result code in bits 15:8 and a detail byte in bits 7:0. The codes are
+listed in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0x00
+     - OK
+     - Done; ``inst_map`` detail bit 0 is the way used
+   * - 0x01
+     - BUSY
+     - Refused: bank active or draining, model command running or commit armed
+   * - 0x02
+     - BAD_OPCODE
+     - Unknown opcode
+   * - 0x03
+     - BAD_ARG
+     - Argument out of range
+   * - 0x04
+     - UNSUPPORTED
+     - Command reserved in this build
+   * - 0x10 to 0x1C
+     - Load errors
+     - Section 10.8
+   * - 0x20
+     - NOT_CLEAN
+     - Commit of a bank that did not load clean
+   * - 0x21
+     - NO_CANARY
+     - Commit without a passed canary and without force
+   * - 0x22
+     - SUPERSEDED
+     - An armed commit was replaced by a later ``mdl_commit``
+   * - 0x23
+     - ACTIVE
+     - Commit of the bank that is already active
+   * - 0x30
+     - NO_PREVIOUS
+     - Rollback without an intact previous bank
+   * - 0x40
+     - MAP_FULL
+     - Both buckets of the key are full
+   * - 0x41
+     - NOT_MAPPED
+     - Unmap of an absent key
+   * - 0x50
+     - REG_ARG
+     - Regulator index over 64, den 0 or num over den
+
+10. Profile image
+=================
+
+10.1 Layout
+-----------
+
+A profile image is 93,312 bytes (0x16C80). Multi-byte fields are little
+endian. Its sections are listed in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Section
+   * - 0x00000
+     - 64
+     - Header
+   * - 0x00040
+     - 32
+     - Type table, 16 entries of 2 bytes
+   * - 0x00060
+     - 32
+     - Reserved, zero
+   * - 0x00080
+     - 1,024
+     - Quantizers, 64 entries of 16 bytes
+   * - 0x00480
+     - 2,048
+     - Templates, 16 of 32 entries of 4 bytes
+   * - 0x00C80
+     - 8,192
+     - Directory, 64 features × 64 lane banks × 2 bytes
+   * - 0x02C80
+     - 65,536
+     - Node rows, 64 lane banks × 32 rows × 32 bytes
+   * - 0x12C80
+     - 16,384
+     - Leaves, 16 groups × 128 leaves × 8 bytes
+
+10.2 Header
+-----------
+
+The header fields are listed in the table. Unlisted header bytes must be 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Size
+     - Field
+   * - 0
+     - 4
+     - Magic 0x4247464F ("OFGB")
+   * - 4
+     - 2
+     - Version, 1
+   * - 6
+     - 1
+     - Shape 0 to 3
+   * - 7
+     - 1
+     - Flags, bit 0 early decision
+   * - 8
+     - 4
+     - Buy threshold B, signed, within 24 bits
+   * - 12
+     - 4
+     - Sell threshold S, signed, within 24 bits
+   * - 16
+     - 1
+     - EWMA k, 0 to 15
+
+10.3 Type table
+---------------
+
+Entry t is a 16-bit word: type byte in bits 7:0, template entry count (0 to
+32) in bits 13:8, valid in bit 15. Valid entry t uses template t.
+
+10.4 Quantizers
+---------------
+
+Entry f holds the offset of feature f in bytes 0 to 7 (signed) and the shift in
+byte 8 (0 to 63). Bytes 9 to 15 must be 0.
+
+10.5 Templates
+--------------
+
+Template t is at 0x480 + 128 t and entry e at 4 e within it. Entries at or
+beyond the type's entry count must be 0. The entry is a 32-bit word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:30
+     - kind: 1 field, 2 derived, 3 constant
+   * - 29:24
+     - feature id
+   * - 23
+     - land (a field with land 0 only carries a role)
+   * - 22:21
+     - role: 0 none, 1 key, 2 price, 3 size (fields only)
+   * - 20
+     - signed
+   * - 19
+     - little endian
+   * - 18:16
+     - width - 1
+   * - 15:0
+     - field: body offset; derived: select (0 to 5); constant: value
+
+10.6 Directory and node rows
+----------------------------
+
+Directory entry (f, b) at 0xC80 + 2 (64 f + b) gives the first row (bits 4:0)
+and the row count (bits 10:5) of feature f's nodes in lane bank b. Row r of
+lane bank b is at 0x2C80 + 32 (32 b + r) and holds eight 23-bit node records,
+record i in bits 23 i + 22 to 23 i of the row's first 23 bytes. A record holds
+the threshold (bits 15:0, signed) and the group position (bits 22:16). A record
+with heap index 0 is empty. Lane bank b belongs to group b / 4. Records in a
+row that no directory entry covers are ignored.
+
+10.7 Leaves
+-----------
+
+Leaf word (g, i) at 0x12C80 + 8 (128 g + i) holds the leaf value (bits 15:0,
+signed), its distance to its tree's minimum leaf (bits 31:16) and to its tree's
+maximum leaf (bits 47:32). Bits 63:48 must be 0.
+
+10.8 Load checks
+----------------
+
+The loader checks every image as it streams in. The bank is clean only when
+every check passes. When several checks fail, the status gives the one listed
+first in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Check
+   * - 0x11
+     - Length equal to 93,312, checked before any read
+   * - 0x1B, 0x1C
+     - Every read returned OKAY (SLVERR, DECERR)
+   * - 0x10
+     - CRC-32 (the zlib polynomial) of the whole image equal to DESC4
+   * - 0x12
+     - Magic, version, reserved header bytes, EWMA k
+   * - 0x13
+     - Thresholds within 24 bits and S < B
+   * - 0x14
+     - Type table: counts up to 32, type bytes of valid entries distinct
+   * - 0x15
+     - Templates: kinds, widths, fields in order of their last byte, at most
+       one field per role, derived select 0 to 5 and each at most once,
+       derived entries need a key field and selects 3 and 4 a price field,
+       every feature id at most once, unused entries 0
+   * - 0x16
+     - Quantizers: shift 0 to 63, reserved bytes 0
+   * - 0x17
+     - Directory: first row + count ≤ 32, rows of two features in one lane
+       bank never overlap, reserved bits 0
+   * - 0x18
+     - Node coverage: every node position of the shape present exactly once
+       in the covered rows of its group, and no covered record empty or out
+       of shape
+   * - 0x19
+     - Leaves: in every tree the value minus its distance to the minimum is
+       one constant, the value plus its distance to the maximum is one
+       constant, and both smallest distances are 0
+   * - 0x1A
+     - Every feature that drives nodes is landed by every valid type's
+       template
+
+11. Model banks
+===============
+
+11.1 Bank state
+---------------
+
+The block keeps two profile banks. Each bank is clean when its last load
+passed every check, active when messages starting now use it, and draining
+when it is not active but a message that uses it is still in flight. The
+previous bank is the bank that was active before the last switch. It stays
+intact until a load into it starts.
+
+11.2 Commands
+-------------
+
+The model commands run one at a time in queue order, and their rules are given
+in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Refused when
+     - Effect
+   * - ``mdl_load``
+     - Bank active or draining (BUSY), or a commit armed (BUSY)
+     - Clears the bank's flags, fetches the image into the bank's tables
+       through free memory cycles, and checks it. Status at the end.
+   * - ``mdl_commit``
+     - Bank not clean (NOT_CLEAN), canary not passed and force 0
+       (NO_CANARY), bank already active (ACTIVE)
+     - Arms the switch. A commit that is already armed is replaced and
+       answers SUPERSEDED. The status is written at the switch.
+   * - ``mdl_rollback``
+     - No intact previous bank (NO_PREVIOUS), or a commit armed (BUSY)
+     - Switches back at the next message and writes its status then
+   * - ``mdl_canary``
+     - Always (UNSUPPORTED) in this build
+     -
+
+An armed commit switches at the first message whose sequence s satisfies
+(s - target) mod 2^32 < 2^31, or at the next message when ``next`` is set.
+That message and every later one use the new bank, and the epoch increments
+by one at the switch. A message uses exactly one bank and one epoch, chosen at
+its type byte. Every accepted model command writes one status word.
+
+12. Requests that meet
+======================
+
+The table gives the outcome wherever two requests can meet on one resource.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Map edit and message on one key or slot
+     - Applied in the order they enter the map lookup. The message sees the
+       map and slot state either wholly before or wholly after the edit, and
+       which one is free.
+   * - Commit against messages in flight
+     - Messages that started before the switch finish on the old bank. The
+       old bank drains and cannot be loaded until its last message retires.
+   * - Load against live traffic
+     - The load writes only the idle bank and never delays a live read.
+   * - Halt against a frame end in one cycle
+     - Halt wins. Triggers of the frame that have left get a cancel.
+   * - Halt against a presented trigger
+     - The trigger completes its handshake and gets a cancel.
+   * - ``reg_set`` against a presented trigger
+     - The trigger completes, its token is taken at the handshake, and the
+       count stays at zero or above.
+   * - Doorbell against a full queue
+     - Refused with CREDIT bit 8, except ``eng_halt`` and ``eng_resume``.
+   * - Commit against a later commit
+     - The later one replaces the armed one, which answers SUPERSEDED.
+   * - Two decisions in one cycle
+     - Decisions retire one per cycle in message order, so they never meet.

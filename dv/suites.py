@@ -1,0 +1,52 @@
+# ============================================================================
+# suites.py
+# Test suites run by make test
+# ============================================================================
+
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+
+# Each cocotb suite is built once with Verilator and runs its test modules.
+# filelists are rtl/*.f files; sources are added after them (checkers,
+# testbench wrappers).
+COCOTB_SUITES = [
+    dict(
+        name="cmp",
+        toplevel="ofg_cmp",
+        filelists=["rtl/ofg_cmp_tb.f"],
+        test_dir="dv/unit/cmp",
+        modules=["test_cmp"],
+        parameters={},
+    ),
+    dict(
+        name="acc",
+        toplevel="ofg_acc",
+        filelists=["rtl/ofg_acc_tb.f"],
+        test_dir="dv/unit/acc",
+        modules=["test_acc"],
+        parameters={},
+    ),
+    dict(
+        name="ist",
+        toplevel="ofg_ist",
+        filelists=["rtl/ofg_ist_tb.f"],
+        test_dir="dv/unit/ist",
+        modules=["test_ist"],
+        parameters={},
+    ),
+    dict(
+        name="top",
+        toplevel="ofg_top",
+        filelists=["rtl/ofg_top_tb.f"],
+        test_dir="dv/tests/top",
+        modules=[],
+        parameters={},
+    ),
+]
+
+# Python test directories run with pytest.
+PYTEST_SUITES = [
+    dict(name="model", path="dv/tests/model"),
+    dict(name="sw", path="dv/tests/sw"),
+]
