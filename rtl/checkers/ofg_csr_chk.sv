@@ -1,0 +1,143 @@
+// ============================================================================
+// ofg_csr_chk.sv
+// Assertions for host registers and command accounting
+// ============================================================================
+
+module ofg_csr_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        s_axil_awready,
+    input wire        s_axil_wready,
+    input wire [ 1:0] s_axil_bresp,
+    input wire        s_axil_bvalid,
+    input wire        s_axil_bready,
+    input wire        s_axil_arready,
+    input wire [31:0] s_axil_rdata,
+    input wire [ 1:0] s_axil_rresp,
+    input wire        s_axil_rvalid,
+    input wire        s_axil_rready,
+    input wire        csr_mdl_cmd_valid,
+    input wire        mdl_csr_cmd_ready,
+    input wire        csr_ist_cmd_valid,
+    input wire        ist_csr_cmd_ready,
+    input wire        csr_trg_cmd_valid,
+    input wire        trg_csr_cmd_ready,
+    input wire        mdl_csr_sts_valid,
+    input wire        csr_mdl_sts_ready,
+    input wire        ist_csr_sts_valid,
+    input wire        csr_ist_sts_ready,
+    input wire        trg_csr_sts_valid,
+    input wire        csr_trg_sts_ready,
+    input wire [ 4:0] credit_used,
+    input wire [14:0] queue_count,
+    input wire        own_pending,
+    input wire [ 4:0] status_count,
+    input wire        status_push,
+    input wire        status_full
+);
+
+  // ==========================================================================
+  // AXI4-Lite
+  // ==========================================================================
+  // reset is sampled as data here on purpose
+  /* verilator lint_off SYNCASYNCNET */
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
+
+  a_no_response_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axil_bvalid && !s_axil_rvalid);
+  /* verilator lint_on SYNCASYNCNET */
+
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+
+  a_slverr_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && s_axil_rresp != 2'b00 |-> s_axil_rdata == 32'd0);
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_arready);
+
+  // ==========================================================================
+  // Command dispatch
+  // ==========================================================================
+  // Commands are offered only to a ready unit, one unit per cycle.
+  a_mdl_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_mdl_cmd_valid |-> mdl_csr_cmd_ready);
+
+  a_ist_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_ist_cmd_valid |-> ist_csr_cmd_ready);
+
+  a_trg_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_trg_cmd_valid |-> trg_csr_cmd_ready);
+
+  a_one_dispatch :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {csr_mdl_cmd_valid, csr_ist_cmd_valid, csr_trg_cmd_valid}
+  ));
+
+  a_one_status :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {
+        csr_mdl_sts_ready && mdl_csr_sts_valid,
+        csr_ist_sts_ready && ist_csr_sts_valid,
+        csr_trg_sts_ready && trg_csr_sts_valid
+      }
+  ));
+
+  // ==========================================================================
+  // Credits
+  // ==========================================================================
+  // Every accepted command holds one credit from its doorbell until its
+  // status word is read, wherever it is on the way.
+  int running_mdl;
+  int running_ist;
+  int running_trg;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_mdl <= 0;
+      running_ist <= 0;
+      running_trg <= 0;
+    end else begin
+      running_mdl <= running_mdl + int'(csr_mdl_cmd_valid) - int'(mdl_csr_sts_valid && csr_mdl_sts_ready);
+      running_ist <= running_ist + int'(csr_ist_cmd_valid) - int'(ist_csr_sts_valid && csr_ist_sts_ready);
+      running_trg <= running_trg + int'(csr_trg_cmd_valid) - int'(trg_csr_sts_valid && csr_trg_sts_ready);
+    end
+  end
+
+  int queued;
+
+  always_comb begin
+    queued = int'(queue_count[4:0]) + int'(queue_count[9:5]) + int'(queue_count[14:10]);
+  end
+
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_used <= 5'd16);
+
+  a_credit_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(credit_used) == queued + running_mdl + running_ist + running_trg
+                           + int'(own_pending) + int'(status_count));
+
+  a_status_without_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running_mdl >= 0 && running_ist >= 0 && running_trg >= 0);
+
+  a_status_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n) status_push |-> !status_full);
+
+endmodule
+
+bind ofg_csr ofg_csr_chk u_chk (.*);

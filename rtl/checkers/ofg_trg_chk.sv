@@ -1,0 +1,171 @@
+// ============================================================================
+// ofg_trg_chk.sv
+// Assertions for trigger admission and records
+// ============================================================================
+
+module ofg_trg_chk (
+    input wire         clk,
+    input wire         rst_n,
+    input wire [127:0] m_axis_tdata,
+    input wire         m_axis_tvalid,
+    input wire         m_axis_tready,
+    input wire         m_axis_tlast,
+    input wire         csr_trg_halt,
+    input wire         trg_csr_sts_valid,
+    input wire         csr_trg_sts_ready,
+    input wire [ 31:0] trg_csr_sts_word,
+    input wire         cmd_accept,
+    input wire         admit,
+    input wire [  5:0] acc_trg_rgroup,
+    input wire         trigger_hs,
+    input wire         close_hs,
+    input wire         stage_trigger,
+    input wire         beat_frame_end,
+    input wire [  5:0] out_group_q,
+    input wire [  6:0] table_count,
+    input wire [ 63:0] entry_open_q,
+    input wire [ 63:0] entry_match,
+    input wire [519:0] bucket_tokens,
+    input wire [519:0] bucket_fraction,
+    input wire [519:0] bucket_sigma,
+    input wire [519:0] bucket_num,
+    input wire [519:0] bucket_den,
+    input wire [ 64:0] bucket_set
+);
+
+  localparam int REGS = 65;
+  localparam int GLOBAL = 64;
+
+  // ==========================================================================
+  // Trigger stream
+  // ==========================================================================
+  a_axis_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ));
+
+  a_axis_last :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> m_axis_tlast);
+
+  a_axis_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid |-> m_axis_tdata[127:126] != 2'd0 && m_axis_tdata[125:124] != 2'd0
+                        && m_axis_tdata[125:124] != 2'd3);
+
+  // ==========================================================================
+  // Outstanding table
+  // ==========================================================================
+  a_table_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) table_count <= 7'd64);
+
+  a_table_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) admit |-> table_count < 7'd64);
+
+  a_frame_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_frame_end && !csr_trg_halt |-> (entry_open_q & ~entry_match) == 64'd0);
+
+  a_halt_no_admit :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_trg_halt |-> !admit);
+
+  a_halt_resolves :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_trg_halt |=> entry_open_q == 64'd0);
+
+  // one confirm or cancel per trigger, never ahead of it
+  int unsigned triggers_sent;
+  int unsigned closes_sent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      triggers_sent <= 0;
+      closes_sent   <= 0;
+    end else begin
+      triggers_sent <= triggers_sent + (trigger_hs ? 1 : 0);
+      closes_sent   <= closes_sent + (close_hs ? 1 : 0);
+    end
+  end
+
+  a_close_after_trigger :
+  assert property (@(posedge clk) disable iff (!rst_n) close_hs |-> closes_sent < triggers_sent);
+
+  // ==========================================================================
+  // Commands
+  // ==========================================================================
+  int cmd_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_open <= 0;
+    end else begin
+      cmd_open <= cmd_open + (cmd_accept ? 1 : 0) - (trg_csr_sts_valid && csr_trg_sts_ready ? 1 : 0);
+    end
+  end
+
+  a_cmd_status :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_open >= 0 && cmd_open <= 1);
+
+  a_sts_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trg_csr_sts_valid && !csr_trg_sts_ready |=> trg_csr_sts_valid && $stable(
+      trg_csr_sts_word
+  ));
+
+  // ==========================================================================
+  // Regulators
+  // ==========================================================================
+  // Per regulator, deficit tracks max(den * A - num * t) over windows ending
+  // now, so deficit <= den * sigma is the sigma + rho * t bound on the stream.
+  // It restarts at reg_set, and a trigger that was presented (or admitted)
+  // before that reg_set is left out of the count.
+  for (genvar r = 0; r < REGS; r++) begin : g_reg
+    wire  [ 7:0] tokens = bucket_tokens[r*8+:8];
+    wire  [ 7:0] fraction = bucket_fraction[r*8+:8];
+    wire  [ 7:0] sigma = bucket_sigma[r*8+:8];
+    wire  [ 7:0] num = bucket_num[r*8+:8];
+    wire  [ 7:0] den = bucket_den[r*8+:8];
+    wire         draws = (r == GLOBAL) ? 1'b1 : (out_group_q == r[5:0]);
+    wire         take = trigger_hs && draws;
+
+    logic [19:0] deficit;
+    logic        settle;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        deficit <= '0;
+        settle  <= 1'b0;
+      end else if (bucket_set[r]) begin
+        deficit <= '0;
+        settle  <= (stage_trigger && draws && !trigger_hs) ||
+                   (admit && (r == GLOBAL || acc_trg_rgroup == r[5:0]));
+      end else begin
+        if (take && settle) begin
+          settle <= 1'b0;
+        end
+        if (deficit + ((take && !settle) ? {12'd0, den} : 20'd0) > {12'd0, num}) begin
+          deficit <= deficit + ((take && !settle) ? {12'd0, den} : 20'd0) - {12'd0, num};
+        end else begin
+          deficit <= '0;
+        end
+      end
+    end
+
+    a_tokens_sigma :
+    assert property (@(posedge clk) disable iff (!rst_n) tokens <= sigma);
+
+    a_fraction_zero :
+    assert property (@(posedge clk) disable iff (!rst_n) tokens == sigma |-> fraction == 8'd0);
+
+    a_fraction_den :
+    assert property (@(posedge clk) disable iff (!rst_n) fraction < den || fraction == 8'd0);
+
+    a_rate_args :
+    assert property (@(posedge clk) disable iff (!rst_n) den != 8'd0 && num <= den);
+
+    a_stream_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) deficit <= 20'(den) * 20'(sigma));
+  end
+
+endmodule
+
+bind ofg_trg ofg_trg_chk u_chk (.*);

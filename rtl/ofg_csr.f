@@ -1,0 +1,3 @@
+rtl/csr/ofg_csr_fifo.v
+rtl/csr/ofg_csr_cmd.v
+rtl/csr/ofg_csr.v

@@ -1,0 +1,431 @@
+// ============================================================================
+// ofg_trg.v
+// Trigger admission, regulators and trigger records
+// ============================================================================
+
+module ofg_trg (
+    input wire clk,
+    // the bound checker samples reset in its disable conditions
+    /* verilator lint_off SYNCASYNCNET */
+    input wire rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // retire beats from acc
+    input wire        acc_trg_valid,
+    input wire        acc_trg_kind,
+    input wire [ 1:0] acc_trg_decision,
+    input wire [23:0] acc_trg_score,
+    input wire [31:0] acc_trg_seq,
+    input wire [11:0] acc_trg_slot,
+    input wire [ 5:0] acc_trg_rgroup,
+    input wire        acc_trg_mapped,
+    input wire        acc_trg_enable,
+    input wire [ 5:0] acc_trg_flags,
+    input wire [15:0] acc_trg_epoch,
+    input wire [38:0] acc_trg_stamp,
+    input wire [ 7:0] acc_trg_frame,
+    input wire        acc_trg_ok,
+
+    // commands
+    input  wire         csr_trg_halt,
+    input  wire         csr_trg_cmd_valid,
+    output wire         trg_csr_cmd_ready,
+    // reg_set uses only the opcode, tag and argument fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [255:0] csr_cmd_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire         trg_csr_sts_valid,
+    input  wire         csr_trg_sts_ready,
+    output wire [ 31:0] trg_csr_sts_word,
+    output wire [  7:0] trg_csr_event,
+
+    // trigger stream
+    output wire [127:0] m_axis_tdata,
+    output wire         m_axis_tvalid,
+    input  wire         m_axis_tready,
+    output wire         m_axis_tlast
+);
+
+  `include "ofg_params.vh"
+  `include "ofg_regs.vh"
+
+  localparam integer REGS = OFG_RGRPS + 1;
+  localparam integer GLOBAL = OFG_RGRPS;
+  localparam integer TW = OFG_TOKEN_W;
+  localparam integer ENTRIES = OFG_OUTSTANDING;
+  localparam integer PTR_W = 7;
+  localparam integer IDX_W = 6;
+  localparam integer ENTRY_W = 2 + OFG_SLOT_W + OFG_SEQ_W + OFG_EPOCH_W + OFG_STAMP_W;
+
+  // reg_set descriptor fields
+  localparam integer ARG_INDEX_LSB = 32;
+  localparam integer ARG_INDEX_W = 7;
+  localparam integer ARG_SIGMA_LSB = 64;
+  localparam integer ARG_NUM_LSB = 72;
+  localparam integer ARG_DEN_LSB = 80;
+
+  localparam [OFG_FLAGS_W-1:0] BLOCK_FLAGS =
+      (6'd1 << OFG_FLAG_NO_MODEL) | (6'd1 << OFG_FLAG_UNKNOWN) |
+      (6'd1 << OFG_FLAG_ABORT) | (6'd1 << OFG_FLAG_CANARY) |
+      (6'd1 << OFG_FLAG_UNMAPPED);
+
+  // ==========================================================================
+  // Output stage state
+  // ==========================================================================
+  reg out_valid_q;
+  reg out_trigger_q;
+  reg out_cancel_q;
+  reg [OFG_RGRP_W-1:0] out_group_q;
+  reg [OFG_AXIS_W-1:0] out_data_q;
+
+  wire stage_free = !out_valid_q | m_axis_tready;
+  wire stage_hs = out_valid_q & m_axis_tready;
+  wire trigger_hs = stage_hs & out_trigger_q;
+  wire close_hs = stage_hs & !out_trigger_q;
+  wire stage_trigger = out_valid_q & out_trigger_q;
+
+  // ==========================================================================
+  // Regulators
+  // ==========================================================================
+  wire [REGS*TW-1:0] bucket_tokens;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REGS*TW-1:0] bucket_fraction;
+  wire [REGS*TW-1:0] bucket_sigma;
+  wire [REGS*TW-1:0] bucket_num;
+  wire [REGS*TW-1:0] bucket_den;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [REGS-1:0] bucket_set;
+  wire [REGS-1:0] bucket_take;
+
+  reg cmd_pending_q;
+  reg [ARG_INDEX_W-1:0] cmd_index_q;
+  reg [TW-1:0] cmd_sigma_q;
+  reg [TW-1:0] cmd_num_q;
+  reg [TW-1:0] cmd_den_q;
+  reg [7:0] cmd_op_q;
+  reg [7:0] cmd_tag_q;
+
+  wire cmd_is_reg_set = (cmd_op_q == {4'd0, OFG_OP_REG_SET});
+  wire cmd_args_ok = (cmd_index_q <= GLOBAL[ARG_INDEX_W-1:0]) &
+                     (cmd_den_q != {TW{1'b0}}) & (cmd_num_q <= cmd_den_q);
+  wire cmd_apply = cmd_pending_q & cmd_is_reg_set & cmd_args_ok;
+
+  genvar g;
+  generate
+    for (g = 0; g < REGS; g = g + 1) begin : g_bucket
+      assign bucket_set[g] = cmd_apply & (cmd_index_q == g[ARG_INDEX_W-1:0]);
+
+      if (g == GLOBAL) begin : g_global
+        assign bucket_take[g] = trigger_hs;
+      end else begin : g_group
+        assign bucket_take[g] = trigger_hs & (out_group_q == g[OFG_RGRP_W-1:0]);
+      end
+
+      ofg_trg_bucket u_bucket (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .set      (bucket_set[g]),
+          .set_sigma(cmd_sigma_q),
+          .set_num  (cmd_num_q),
+          .set_den  (cmd_den_q),
+          .take     (bucket_take[g]),
+          .tokens   (bucket_tokens[g*TW+:TW]),
+          .fraction (bucket_fraction[g*TW+:TW]),
+          .sigma    (bucket_sigma[g*TW+:TW]),
+          .num      (bucket_num[g*TW+:TW]),
+          .den      (bucket_den[g*TW+:TW])
+      );
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Admission
+  // ==========================================================================
+  reg [PTR_W-1:0] alloc_ptr_q;
+  reg [PTR_W-1:0] fetch_ptr_q;
+  reg [PTR_W-1:0] send_ptr_q;
+
+  wire [PTR_W-1:0] table_count = alloc_ptr_q - send_ptr_q;
+  wire table_full = (table_count == ENTRIES[PTR_W-1:0]);
+
+  wire beat_decision = acc_trg_valid & (acc_trg_kind == OFG_RET_DECISION);
+  wire beat_frame_end = acc_trg_valid & (acc_trg_kind == OFG_RET_FRAME_END);
+  wire beat_side = (acc_trg_decision == OFG_DEC_BUY) | (acc_trg_decision == OFG_DEC_SELL);
+  wire candidate = beat_decision & beat_side;
+  wire disabled = !acc_trg_mapped | !acc_trg_enable | (|(acc_trg_flags & BLOCK_FLAGS));
+
+  // The trigger in the output stage still owes its tokens, so one token of
+  // each regulator it draws on is not available to the next decision.
+  wire [TW-1:0] group_tokens = bucket_tokens[acc_trg_rgroup*TW+:TW];
+  wire [TW-1:0] global_tokens = bucket_tokens[GLOBAL*TW+:TW];
+  wire group_owed = stage_trigger & (out_group_q == acc_trg_rgroup);
+  wire group_ready = (|group_tokens[TW-1:1]) | (group_tokens[0] & !group_owed);
+  wire global_ready = (|global_tokens[TW-1:1]) | (global_tokens[0] & !stage_trigger);
+
+  wire block_halt = csr_trg_halt;
+  wire block_disabled = !block_halt & disabled;
+  wire block_group = !block_halt & !disabled & !group_ready;
+  wire block_global = !block_halt & !disabled & group_ready & !global_ready;
+  wire pass_tokens = !block_halt & !disabled & group_ready & global_ready;
+  wire block_busy = pass_tokens & !stage_free;
+  wire block_table = pass_tokens & stage_free & table_full;
+  wire admit = candidate & pass_tokens & stage_free & !table_full;
+
+  wire [OFG_AXIS_W-1:0] trigger_record = {
+    OFG_REC_TRIGGER,
+    acc_trg_decision,
+    acc_trg_flags[OFG_FLAG_EARLY],
+    acc_trg_slot,
+    acc_trg_seq,
+    acc_trg_score,
+    acc_trg_epoch,
+    acc_trg_stamp
+  };
+
+  wire [ENTRY_W-1:0] entry_record = {
+    acc_trg_decision, acc_trg_slot, acc_trg_seq, acc_trg_epoch, acc_trg_stamp
+  };
+
+  // ==========================================================================
+  // Outstanding-trigger table
+  // ==========================================================================
+  // Entries are allocated and freed in order. An entry is open from admission
+  // until its frame end or a halt resolves it, and is freed when its confirm
+  // or cancel record completes its handshake.
+  reg [ENTRIES-1:0] entry_open_q;
+  reg [ENTRIES-1:0] entry_confirm_q;
+  reg [ENTRIES*OFG_FRAME_W-1:0] entry_frame_q;
+  wire [ENTRIES-1:0] entry_match;
+  wire [ENTRIES-1:0] resolve;
+
+  wire [IDX_W-1:0] alloc_index = alloc_ptr_q[IDX_W-1:0];
+  wire [IDX_W-1:0] fetch_index = fetch_ptr_q[IDX_W-1:0];
+
+  genvar e;
+  generate
+    for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
+      assign entry_match[e] = (entry_frame_q[e*OFG_FRAME_W+:OFG_FRAME_W] == acc_trg_frame);
+    end
+  endgenerate
+
+  // halt wins over a frame end in the same cycle
+  assign resolve = csr_trg_halt ? entry_open_q :
+                   beat_frame_end ? (entry_open_q & entry_match) : {ENTRIES{1'b0}};
+
+  wire confirm = !csr_trg_halt & acc_trg_ok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_open_q    <= {ENTRIES{1'b0}};
+      entry_confirm_q <= {ENTRIES{1'b0}};
+    end else begin
+      entry_open_q <= (entry_open_q & ~resolve) | ({{(ENTRIES - 1) {1'b0}}, admit} << alloc_index);
+      entry_confirm_q <= (entry_confirm_q & ~resolve) | (resolve & {ENTRIES{confirm}});
+    end
+  end
+
+  // frame tags are only compared for open entries
+  always @(posedge clk) begin
+    if (admit) begin
+      entry_frame_q[alloc_index*OFG_FRAME_W+:OFG_FRAME_W] <= acc_trg_frame;
+    end
+  end
+
+  // fetch resolved entries into a two-entry prefetch queue
+  reg                rd_pending_q;
+  reg                rd_confirm_q;
+  reg  [        1:0] pf_count_q;
+  reg  [  ENTRY_W:0] pf_head_q;
+  reg  [  ENTRY_W:0] pf_tail_q;
+  wire [ENTRY_W-1:0] rd_data;
+
+  wire               close_valid = (pf_count_q != 2'd0);
+  wire               close_pop = close_valid & stage_free & !admit;
+  wire               fetch_ready = (fetch_ptr_q != alloc_ptr_q) & !entry_open_q[fetch_index];
+  wire [        2:0] pf_after = {1'b0, pf_count_q} + {2'd0, rd_pending_q} - {2'd0, close_pop};
+  wire               fetch = fetch_ready & (pf_after < 3'd2);
+
+  ofg_ram_1r1w #(
+      .WIDTH (ENTRY_W),
+      .DEPTH (ENTRIES),
+      .ADDR_W(IDX_W)
+  ) u_table (
+      .clk    (clk),
+      .rd_en  (fetch),
+      .rd_addr(fetch_index),
+      .rd_data(rd_data),
+      .wr_en  (admit),
+      .wr_addr(alloc_index),
+      .wr_data(entry_record)
+  );
+
+  wire [ENTRY_W:0] rd_entry = {rd_confirm_q, rd_data};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_ptr_q  <= {PTR_W{1'b0}};
+      fetch_ptr_q  <= {PTR_W{1'b0}};
+      send_ptr_q   <= {PTR_W{1'b0}};
+      rd_pending_q <= 1'b0;
+      rd_confirm_q <= 1'b0;
+      pf_count_q   <= 2'd0;
+      pf_head_q    <= {(ENTRY_W + 1) {1'b0}};
+      pf_tail_q    <= {(ENTRY_W + 1) {1'b0}};
+    end else begin
+      if (admit) begin
+        alloc_ptr_q <= alloc_ptr_q + 1'b1;
+      end
+      if (fetch) begin
+        fetch_ptr_q  <= fetch_ptr_q + 1'b1;
+        rd_confirm_q <= entry_confirm_q[fetch_index];
+      end
+      if (close_hs) begin
+        send_ptr_q <= send_ptr_q + 1'b1;
+      end
+      rd_pending_q <= fetch;
+
+      pf_count_q   <= pf_after[1:0];
+      case ({
+        rd_pending_q, close_pop
+      })
+        2'b10: begin
+          if (pf_count_q == 2'd0) begin
+            pf_head_q <= rd_entry;
+          end else begin
+            pf_tail_q <= rd_entry;
+          end
+        end
+        2'b01: begin
+          pf_head_q <= pf_tail_q;
+        end
+        2'b11: begin
+          if (pf_count_q == 2'd1) begin
+            pf_head_q <= rd_entry;
+          end else begin
+            pf_head_q <= pf_tail_q;
+            pf_tail_q <= rd_entry;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  wire close_confirm = pf_head_q[ENTRY_W];
+  wire [1:0] close_side = pf_head_q[ENTRY_W-1-:2];
+  wire [OFG_SLOT_W-1:0] close_slot = pf_head_q[ENTRY_W-3-:OFG_SLOT_W];
+  wire [OFG_SEQ_W-1:0] close_seq = pf_head_q[OFG_SEQ_W+OFG_EPOCH_W+OFG_STAMP_W-1-:OFG_SEQ_W];
+  wire [OFG_EPOCH_W-1:0] close_epoch = pf_head_q[OFG_EPOCH_W+OFG_STAMP_W-1-:OFG_EPOCH_W];
+  wire [OFG_STAMP_W-1:0] close_stamp = pf_head_q[OFG_STAMP_W-1:0];
+
+  wire [OFG_AXIS_W-1:0] close_record = {
+    close_confirm ? OFG_REC_CONFIRM : OFG_REC_CANCEL,
+    close_side,
+    1'b0,
+    close_slot,
+    close_seq,
+    {OFG_SCORE_W{1'b0}},
+    close_epoch,
+    close_stamp
+  };
+
+  // ==========================================================================
+  // Output stage
+  // ==========================================================================
+  // Triggers take the stage ahead of any confirm or cancel record.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q   <= 1'b0;
+      out_trigger_q <= 1'b0;
+      out_cancel_q  <= 1'b0;
+      out_group_q   <= {OFG_RGRP_W{1'b0}};
+      out_data_q    <= {OFG_AXIS_W{1'b0}};
+    end else if (stage_free) begin
+      out_valid_q   <= admit | close_valid;
+      out_trigger_q <= admit;
+      out_cancel_q  <= !admit & close_valid & !close_confirm;
+      if (admit) begin
+        out_group_q <= acc_trg_rgroup;
+        out_data_q  <= trigger_record;
+      end else if (close_valid) begin
+        out_data_q <= close_record;
+      end
+    end
+  end
+
+  assign m_axis_tvalid = out_valid_q;
+  assign m_axis_tdata  = out_data_q;
+  assign m_axis_tlast  = 1'b1;
+
+  // ==========================================================================
+  // Regulator commands
+  // ==========================================================================
+  reg sts_valid_q;
+  reg [31:0] sts_word_q;
+
+  wire cmd_accept = csr_trg_cmd_valid & trg_csr_cmd_ready;
+  wire [7:0] cmd_code = !cmd_is_reg_set ? OFG_ST_BAD_OPCODE :
+                        !cmd_args_ok ? OFG_ST_REG_ARG : OFG_ST_OK;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_pending_q <= 1'b0;
+      cmd_index_q   <= {ARG_INDEX_W{1'b0}};
+      cmd_sigma_q   <= {TW{1'b0}};
+      cmd_num_q     <= {TW{1'b0}};
+      cmd_den_q     <= {TW{1'b0}};
+      cmd_op_q      <= 8'd0;
+      cmd_tag_q     <= 8'd0;
+      sts_valid_q   <= 1'b0;
+      sts_word_q    <= 32'd0;
+    end else begin
+      if (cmd_accept) begin
+        cmd_pending_q <= 1'b1;
+        cmd_op_q      <= csr_cmd_desc[OFG_CMD_OP_LSB+:8];
+        cmd_tag_q     <= csr_cmd_desc[OFG_CMD_TAG_LSB+:8];
+        cmd_index_q   <= csr_cmd_desc[ARG_INDEX_LSB+:ARG_INDEX_W];
+        cmd_sigma_q   <= csr_cmd_desc[ARG_SIGMA_LSB+:TW];
+        cmd_num_q     <= csr_cmd_desc[ARG_NUM_LSB+:TW];
+        cmd_den_q     <= csr_cmd_desc[ARG_DEN_LSB+:TW];
+      end else if (cmd_pending_q) begin
+        cmd_pending_q <= 1'b0;
+      end
+
+      if (cmd_pending_q) begin
+        sts_valid_q <= 1'b1;
+        sts_word_q  <= {1'b1, 3'd0, cmd_op_q[3:0], cmd_tag_q, cmd_code, 1'b0, cmd_index_q};
+      end else if (sts_valid_q & csr_trg_sts_ready) begin
+        sts_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign trg_csr_cmd_ready = !cmd_pending_q & !sts_valid_q;
+  assign trg_csr_sts_valid = sts_valid_q;
+  assign trg_csr_sts_word  = sts_word_q;
+
+  // ==========================================================================
+  // Statistics events
+  // ==========================================================================
+  reg [OFG_TRG_EV_W-1:0] event_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_q <= {OFG_TRG_EV_W{1'b0}};
+    end else begin
+      event_q[OFG_TRG_EV_SENT]     <= trigger_hs;
+      event_q[OFG_TRG_EV_HALTED]   <= candidate & block_halt;
+      event_q[OFG_TRG_EV_DISABLED] <= candidate & block_disabled;
+      event_q[OFG_TRG_EV_GROUP]    <= candidate & block_group;
+      event_q[OFG_TRG_EV_GLOBAL]   <= candidate & block_global;
+      event_q[OFG_TRG_EV_BUSY]     <= candidate & block_busy;
+      event_q[OFG_TRG_EV_TABLE]    <= candidate & block_table;
+      event_q[OFG_TRG_EV_CANCEL]   <= close_hs & out_cancel_q;
+    end
+  end
+
+  assign trg_csr_event = event_q;
+
+endmodule

@@ -1,0 +1,82 @@
+/* ==========================================================================
+ * ofg_regs.h
+ * offing-gbdt registers, descriptors and status codes
+ * ========================================================================== */
+
+#ifndef OFG_REGS_H
+#define OFG_REGS_H
+
+/* Register byte addresses */
+#define OFG_CSR_ADDR_W           16U
+#define OFG_REG_ID               0x0000U
+#define OFG_REG_VERSION          0x0004U
+#define OFG_REG_IRQ_STATUS       0x0010U
+#define OFG_REG_IRQ_MASK         0x0014U
+#define OFG_REG_ENGINE           0x0020U
+#define OFG_REG_BANKS            0x0024U
+#define OFG_REG_DESC0            0x0100U
+#define OFG_REG_DOORBELL         0x0120U
+#define OFG_REG_CREDIT           0x0124U
+#define OFG_REG_STATUS           0x0128U
+#define OFG_REG_STATUS_CNT       0x012CU
+#define OFG_REG_FEED             0x0200U
+#define OFG_REG_UDP_PORT         0x0204U
+#define OFG_REG_VLAN             0x0208U
+#define OFG_REG_GROUP_EN         0x0210U
+#define OFG_REG_GROUP0           0x0220U
+#define OFG_REG_STATS            0x0400U
+#define OFG_ID_VALUE             0x4F464731U
+#define OFG_VERSION_VALUE        0x00010000U
+#define OFG_DESC_WORDS           8U
+#define OFG_DESC_W               256U
+#define OFG_GROUP_ADDRS          8U
+#define OFG_CMD_CREDITS          16U
+#define OFG_STATS                32U
+
+/* reset values */
+#define OFG_FEED_RESET           0x00040010U
+#define OFG_VLAN_RESET           0x00000003U
+
+/* interrupt causes */
+#define OFG_IRQ_STATUS           0U
+#define OFG_IRQ_REFUSED          1U
+
+/* Command descriptor, word 0 */
+#define OFG_CMD_OP_LSB           0U
+#define OFG_CMD_TAG_LSB          8U
+#define OFG_CMD_BANK_BIT         16U
+#define OFG_CMD_FORCE_BIT        17U
+#define OFG_CMD_NEXT_BIT         18U
+#define OFG_CMD_ENABLE_BIT       19U
+#define OFG_CMD_RESET_BIT        20U
+#define OFG_OP_MDL_LOAD          1U
+#define OFG_OP_MDL_CANARY        2U
+#define OFG_OP_MDL_COMMIT        3U
+#define OFG_OP_MDL_ROLLBACK      4U
+#define OFG_OP_INST_MAP          5U
+#define OFG_OP_INST_UNMAP        6U
+#define OFG_OP_REG_SET           7U
+#define OFG_OP_ENG_HALT          8U
+#define OFG_OP_ENG_RESUME        9U
+
+/* Status word */
+#define OFG_STS_VALID_BIT        31U
+#define OFG_STS_OP_LSB           24U
+#define OFG_STS_TAG_LSB          16U
+#define OFG_STS_CODE_LSB         8U
+#define OFG_STS_DETAIL_LSB       0U
+#define OFG_ST_OK                0x00U
+#define OFG_ST_BUSY              0x01U
+#define OFG_ST_BAD_OPCODE        0x02U
+#define OFG_ST_BAD_ARG           0x03U
+#define OFG_ST_UNSUPPORTED       0x04U
+#define OFG_ST_NOT_CLEAN         0x20U
+#define OFG_ST_NO_CANARY         0x21U
+#define OFG_ST_SUPERSEDED        0x22U
+#define OFG_ST_ACTIVE            0x23U
+#define OFG_ST_NO_PREVIOUS       0x30U
+#define OFG_ST_MAP_FULL          0x40U
+#define OFG_ST_NOT_MAPPED        0x41U
+#define OFG_ST_REG_ARG           0x50U
+
+#endif /* OFG_REGS_H */
