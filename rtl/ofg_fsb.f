@@ -1,0 +1,5 @@
+rtl/common/ofg_ram_1r1w.v
+rtl/fsb/ofg_fsb_dir.v
+rtl/fsb/ofg_fsb_queue.v
+rtl/fsb/ofg_fsb_ctx.v
+rtl/fsb/ofg_fsb.v
