@@ -1,0 +1,555 @@
+# ============================================================================
+# test_ist.py
+# Instrument state unit testbench
+# ============================================================================
+
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+from ofgmodel.instruments import (  # noqa: E402
+    InstrumentMap,
+    SlotState,
+    hash0,
+    hash1,
+    same_buckets,
+    sext,
+    wrap64,
+)
+from ofgmodel.profile import quantize  # noqa: E402
+
+CLOCK_NS = 2.56
+WALK_CYCLES = 4096
+OP_MAP = 5
+OP_UNMAP = 6
+ST_OK = 0x00
+ST_BAD_OPCODE = 0x02
+ST_MAP_FULL = 0x40
+ST_NOT_MAPPED = 0x41
+TABLE_QUANT = 2
+FLAG_NO_MODEL = 0
+FLAG_CANARY = 4
+MASK64 = (1 << 64) - 1
+
+
+# ----------------------------------------------------------------------------
+# Expected values
+# ----------------------------------------------------------------------------
+def derived_raw(state, select, price, time):
+    # Difference selects are 64-bit values before quantization.
+    value = state.derived(select, price, time)
+    if select in (3, 4):
+        value = wrap64(value)
+    return value
+
+
+class Expect:
+    """Applies messages and edits in the order they enter the map-read stage."""
+
+    def __init__(self, quant, ewma_k):
+        self.map = InstrumentMap()
+        self.quant = quant
+        self.ewma_k = ewma_k
+
+    def message(self, msg):
+        keyed = msg.has_key and not msg.canary and "key" not in msg.dropped
+        slot = self.map.lookup(msg.key) if keyed else None
+        state = self.map.slots[slot] if slot is not None else SlotState()
+        values = {}
+        price = msg.price if msg.has_price else 0
+        for select in range(6):
+            if not (msg.dmask >> select) & 1 or not msg.has_key:
+                continue
+            if msg.abort_at is not None and select in (3, 4) and msg.has_price and "price" in msg.dropped:
+                continue
+            if msg.abort_at is not None and "key" in msg.dropped:
+                continue
+            feature = msg.dfeat[select]
+            offset, shift = self.quant[msg.bank][feature]
+            values[feature] = quantize(derived_raw(state, select, price, msg.time), offset, shift)
+        done = dict(
+            count=len(values),
+            slot=slot if slot is not None else 0,
+            mapped=int(slot is not None),
+            enable=int(state.enable) if slot is not None else 0,
+            group=state.group if slot is not None else 0,
+        )
+        if slot is not None and not msg.dropped:
+            state.update(msg.time, msg.price if msg.has_price else None,
+                         msg.size if msg.has_size else None, self.ewma_k[msg.bank])
+        return values, done
+
+
+class Message:
+    def __init__(self, rng, key, bank=0, canary=False, has_price=True, has_size=True):
+        self.key = key
+        self.bank = bank
+        self.canary = canary
+        self.has_key = True
+        self.has_price = has_price
+        self.has_size = has_size
+        self.dmask = rng.randrange(1, 64)
+        self.dfeat = rng.sample(range(64), 6)
+        self.time = rng.getrandbits(32)
+        self.price = rng.getrandbits(40) if rng.random() < 0.9 else rng.getrandbits(64)
+        self.size = rng.getrandbits(64)
+        # field order and spacing in cycles
+        order = ["key", "price", "size"]
+        rng.shuffle(order)
+        self.fields = [(name, rng.choice([0, 0, 1, 2])) for name in order
+                       if name == "key" or getattr(self, "has_" + name)]
+        self.abort_at = None
+        self.dropped = set()
+        self.ctx = None
+
+    def abort_after(self, index):
+        self.abort_at = index
+        self.dropped = {name for name, _ in self.fields[index:]}
+        self.fields = self.fields[:index]
+
+
+# ----------------------------------------------------------------------------
+# Testbench
+# ----------------------------------------------------------------------------
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.ready_prob = 1.0
+        self.lands = {c: [] for c in range(8)}
+        self.dones = []
+        self.cycle = 0
+        self.land_cycles = []
+        self.key_cycles = {}
+        self.statuses = []
+        self.rereads = 0
+        self.forwards = 0
+        self.quant = [[(0, 0)] * 64 for _ in range(2)]
+        self.ewma_k = [3, 7]
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        for name in ("msg_ist_start_valid", "msg_ist_key_valid", "msg_ist_price_valid",
+                     "msg_ist_size_valid", "msg_ist_end_valid", "csr_ist_cmd_valid",
+                     "mdl_pw_valid", "fsb_ist_ann_ready", "csr_ist_sts_ready"):
+            getattr(dut, name).value = 0
+        for name in ("msg_ist_start_ctx", "msg_ist_start_bank", "msg_ist_start_flags",
+                     "msg_ist_start_has_key", "msg_ist_start_has_price", "msg_ist_start_has_size",
+                     "msg_ist_start_dmask", "msg_ist_start_dfeat", "msg_ist_start_time",
+                     "msg_ist_key_ctx", "msg_ist_key", "msg_ist_price_ctx", "msg_ist_price",
+                     "msg_ist_size_ctx", "msg_ist_size", "msg_ist_end_ctx", "msg_ist_end_abort",
+                     "csr_cmd_desc", "mdl_pw_table", "mdl_pw_bank", "mdl_pw_addr", "mdl_pw_data"):
+            getattr(dut, name).value = 0
+        dut.mdl_cfg_ewma_k.value = self.ewma_k[0] | (self.ewma_k[1] << 4)
+        dut.rst_n.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.fsb())
+        cocotb.start_soon(self.csr_status())
+        for _ in range(WALK_CYCLES + 4):
+            await RisingEdge(dut.clk)
+        assert int(dut.ist_msg_ready.value) == 1, "ready after the reset walk"
+
+    async def fsb(self):
+        dut = self.dut
+        pending = []
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            dut.fsb_ist_ann_ready.value = int(self.rng.random() < self.ready_prob)
+            await RisingEdge(dut.clk)
+            if int(dut.ist_fsb_land_valid.value):
+                ctx = int(dut.ist_fsb_land_ctx.value)
+                mask = int(dut.ist_fsb_land_mask.value)
+                assert pending and pending[0][0] == self.cycle - 2, "land two cycles after announce"
+                _, actx, amask, feats = pending.pop(0)
+                assert (ctx, mask) == (actx, amask)
+                values = int(dut.ist_fsb_land_value.value)
+                for lane in range(4):
+                    if (mask >> lane) & 1:
+                        raw = (values >> (16 * lane)) & 0xFFFF
+                        self.lands[ctx].append(((feats >> (6 * lane)) & 63, sext(raw, 16)))
+                self.land_cycles.append((self.cycle, ctx))
+            if int(dut.ist_fsb_ann_valid.value) and int(dut.fsb_ist_ann_ready.value):
+                pending.append((self.cycle, int(dut.ist_fsb_ann_ctx.value),
+                                int(dut.ist_fsb_ann_mask.value), int(dut.ist_fsb_ann_feat.value)))
+            self.rereads += int(dut.s2_wasted_q.value)
+            self.forwards += int(dut.u_calc.forward.value) & int(dut.s2_go.value) & int(dut.s2_mapped_q.value)
+            if int(dut.msg_ist_key_valid.value) and int(dut.ist_msg_ready.value):
+                self.key_cycles[int(dut.msg_ist_key_ctx.value)] = self.cycle
+            if int(dut.ist_fsb_done_valid.value):
+                ctx = int(dut.ist_fsb_done_ctx.value)
+                self.dones.append(dict(
+                    ctx=ctx,
+                    count=int(dut.ist_fsb_done_count.value),
+                    slot=int(dut.ist_fsb_done_slot.value),
+                    mapped=int(dut.ist_fsb_done_mapped.value),
+                    enable=int(dut.ist_fsb_done_enable.value),
+                    group=int(dut.ist_fsb_done_rgroup.value),
+                    lands=self.lands[ctx],
+                    cycle=self.cycle,
+                ))
+                self.lands[ctx] = []
+
+    async def csr_status(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            dut.csr_ist_sts_ready.value = 1
+            await RisingEdge(dut.clk)
+            if int(dut.ist_csr_sts_valid.value):
+                self.statuses.append(int(dut.ist_csr_sts_word.value))
+
+    # profile
+    async def load_quantizers(self):
+        dut = self.dut
+        for bank in range(2):
+            for feature in range(64):
+                offset = self.rng.getrandbits(64)
+                offset = sext(offset, 64) >> self.rng.randrange(0, 40)
+                shift = self.rng.randrange(0, 48)
+                self.quant[bank][feature] = (offset, shift)
+                await FallingEdge(dut.clk)
+                dut.mdl_pw_valid.value = 1
+                dut.mdl_pw_table.value = TABLE_QUANT
+                dut.mdl_pw_bank.value = bank
+                dut.mdl_pw_addr.value = feature
+                dut.mdl_pw_data.value = (offset & MASK64) | (shift << 64)
+        await FallingEdge(dut.clk)
+        dut.mdl_pw_valid.value = 0
+
+    # map edits
+    async def command(self, op, key, slot=0, group=0, enable=1, reset_state=0, tag=None):
+        dut = self.dut
+        tag = self.rng.randrange(256) if tag is None else tag
+        word0 = op | (tag << 8) | (enable << 19) | (reset_state << 20)
+        desc = word0 | (key << 32) | ((slot | (group << 16)) << 64)
+        await FallingEdge(dut.clk)
+        while not int(dut.ist_csr_cmd_ready.value):
+            await FallingEdge(dut.clk)
+        dut.csr_ist_cmd_valid.value = 1
+        dut.csr_cmd_desc.value = desc
+        await FallingEdge(dut.clk)
+        dut.csr_ist_cmd_valid.value = 0
+        return tag
+
+    async def edit(self, op, key, **kwargs):
+        count = len(self.statuses)
+        tag = await self.command(op, key, **kwargs)
+        while len(self.statuses) == count:
+            await RisingEdge(self.dut.clk)
+        word = self.statuses[-1]
+        assert (word >> 31) & 1 and ((word >> 24) & 15) == op and ((word >> 16) & 255) == tag
+        return (word >> 8) & 255, word & 255
+
+    # messages
+    def schedule(self, messages, gap=0):
+        """Per-cycle pulses for messages that follow each other."""
+        cycles = []
+        start = 0
+        for msg in messages:
+            while len(cycles) <= start + 8:
+                cycles.append({})
+            cycles[start]["start"] = msg
+            at = start + 1
+            for name, spacing in msg.fields:
+                at += spacing
+                while name in cycles[at] or len(cycles) <= at + 4:
+                    if name in cycles[at]:
+                        at += 1
+                    while len(cycles) <= at + 4:
+                        cycles.append({})
+                cycles[at][name] = msg
+            end_at = at + self.rng.choice([0, 0, 1])
+            while "end" in cycles[end_at]:
+                end_at += 1
+            cycles[end_at]["end"] = msg
+            start = max(start + 1, at - self.rng.choice([0, 0, 1, 2])) + gap
+            if start <= at and any(n == "key" for n, _ in msg.fields):
+                start = max(start, at)
+        return cycles
+
+    async def drive(self, cycles, free_ctx):
+        dut = self.dut
+        for pulses in cycles:
+            for name in ("start", "key", "price", "size", "end"):
+                msg = pulses.get(name)
+                if name == "start" and msg is not None:
+                    while not free_ctx:
+                        await FallingEdge(dut.clk)
+                        for name_ in ("start", "key", "price", "size", "end"):
+                            getattr(dut, "msg_ist_%s_valid" % name_).value = 0
+                    msg.ctx = free_ctx.pop(0)
+            await FallingEdge(dut.clk)
+            while not int(dut.ist_msg_ready.value):
+                for name in ("start", "key", "price", "size", "end"):
+                    getattr(dut, "msg_ist_%s_valid" % name).value = 0
+                await FallingEdge(dut.clk)
+            for name in ("start", "key", "price", "size", "end"):
+                msg = pulses.get(name)
+                getattr(dut, "msg_ist_%s_valid" % name).value = int(msg is not None)
+                if msg is None:
+                    continue
+                getattr(dut, "msg_ist_%s_ctx" % name).value = msg.ctx
+                if name == "start":
+                    flags = (1 << FLAG_CANARY) if msg.canary else 0
+                    dut.msg_ist_start_bank.value = msg.bank
+                    dut.msg_ist_start_flags.value = flags
+                    dut.msg_ist_start_has_key.value = int(msg.has_key)
+                    dut.msg_ist_start_has_price.value = int(msg.has_price)
+                    dut.msg_ist_start_has_size.value = int(msg.has_size)
+                    dut.msg_ist_start_dmask.value = msg.dmask
+                    dut.msg_ist_start_dfeat.value = sum(f << (6 * i) for i, f in enumerate(msg.dfeat))
+                    dut.msg_ist_start_time.value = msg.time
+                elif name == "key":
+                    dut.msg_ist_key.value = msg.key
+                elif name == "price":
+                    dut.msg_ist_price.value = msg.price & MASK64
+                elif name == "size":
+                    dut.msg_ist_size.value = msg.size & MASK64
+                elif name == "end":
+                    dut.msg_ist_end_abort.value = int(msg.abort_at is not None)
+        await FallingEdge(dut.clk)
+        for name in ("start", "key", "price", "size", "end"):
+            getattr(dut, "msg_ist_%s_valid" % name).value = 0
+
+    async def run_messages(self, messages, expect, gap=0):
+        """Drives messages in order and checks every landing and done."""
+        free_ctx = list(range(8))
+        done_index = len(self.dones)
+        in_order = list(messages)
+        results = [expect.message(msg) for msg in in_order]
+        by_ctx = {}
+
+        async def recycle():
+            nonlocal done_index
+            while True:
+                await RisingEdge(self.dut.clk)
+                while done_index < len(self.dones):
+                    ctx = self.dones[done_index]["ctx"]
+                    done_index += 1
+                    by_ctx.setdefault(ctx, []).append(self.dones[done_index - 1])
+                    free_ctx.append(ctx)
+
+        task = cocotb.start_soon(recycle())
+        cycles = self.schedule(in_order, gap)
+        await self.drive(cycles, free_ctx)
+        for _ in range(200):
+            await RisingEdge(self.dut.clk)
+            if len(free_ctx) == 8:
+                break
+        task.cancel()
+        assert len(free_ctx) == 8, "every message done"
+        # match dones to messages through their contexts, in order
+        seen = {}
+        for msg, (values, done) in zip(in_order, results):
+            index = seen.get(msg.ctx, 0)
+            seen[msg.ctx] = index + 1
+            got = by_ctx[msg.ctx][index]
+            assert sorted(got["lands"]) == sorted(values.items()), (
+                "derived values of key 0x%08x: got %s expected %s (selects %s, fields %s, abort %s)" % (
+                    msg.key, got["lands"], values,
+                    [(s, msg.dfeat[s]) for s in range(6) if (msg.dmask >> s) & 1], msg.fields, msg.abort_at))
+            for field in ("count", "slot", "mapped", "enable", "group"):
+                assert got[field] == done[field], "%s: got %d expected %d" % (field, got[field], done[field])
+
+
+async def setup(dut, seed):
+    bench = Bench(dut, seed)
+    await bench.start()
+    await bench.load_quantizers()
+    return bench, Expect(bench.quant, bench.ewma_k)
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_map_4096_keys(dut):
+    """4,096 random keys map with no failure and are found by messages."""
+    bench, expect = await setup(dut, 101)
+    keys = bench.rng.sample(range(1 << 32), 4096)
+    for slot, key in enumerate(keys):
+        code, detail = await bench.edit(OP_MAP, key, slot=slot, group=slot & 63, reset_state=1)
+        assert expect.map.map(key, slot, slot & 63, 1, 1) == ST_OK
+        assert code == ST_OK, "key %d of 4096 failed with 0x%02x" % (slot, code)
+        assert (detail & 1) == expect.map.placement(key)[0]
+    messages = [Message(bench.rng, key) for key in bench.rng.sample(keys, 64)]
+    await bench.run_messages(messages, expect)
+
+
+@cocotb.test()
+async def test_map_full_and_unmap(dut):
+    """A key whose two buckets are full fails, unmap and update behave."""
+    bench, expect = await setup(dut, 102)
+    base = 0x0001D2F4
+    keys = [base] + same_buckets(base, 8)
+    assert all(hash0(k) == hash0(base) and hash1(k) == hash1(base) for k in keys)
+    for index, key in enumerate(keys[:8]):
+        code, detail = await bench.edit(OP_MAP, key, slot=100 + index)
+        assert code == ST_OK and (detail & 1) == index % 2
+    code, _ = await bench.edit(OP_MAP, keys[8], slot=200)
+    assert code == ST_MAP_FULL
+    code, _ = await bench.edit(OP_UNMAP, keys[8])
+    assert code == ST_NOT_MAPPED
+    code, _ = await bench.edit(OP_UNMAP, keys[3])
+    assert code == ST_OK
+    code, detail = await bench.edit(OP_MAP, keys[8], slot=200)
+    assert code == ST_OK and (detail & 1) == 1
+    code, detail = await bench.edit(OP_MAP, keys[0], slot=300, group=5, enable=0)
+    assert code == ST_OK and (detail & 1) == 0
+    await bench.command(7, 0)
+    for _ in range(6):
+        await RisingEdge(dut.clk)
+    assert (bench.statuses[-1] >> 8) & 255 == ST_BAD_OPCODE
+    for key, slot in ((keys[0], 300), (keys[8], 200), (keys[1], 101)):
+        expect.map.map(key, slot, 5 if slot == 300 else 0, 0 if slot == 300 else 1, 0)
+    msgs = [Message(bench.rng, k) for k in (keys[0], keys[8], keys[1], keys[3])]
+    await bench.run_messages(msgs, expect)
+
+
+@cocotb.test()
+async def test_derived_random(dut):
+    """Random messages on few slots, fsb back-pressure, both banks, aborts."""
+    bench, expect = await setup(dut, 103)
+    keys = bench.rng.sample(range(1 << 32), 12)
+    for slot, key in enumerate(keys[:10]):
+        group = bench.rng.randrange(64)
+        await bench.edit(OP_MAP, key, slot=slot * 7, group=group, reset_state=1)
+        expect.map.map(key, slot * 7, group, 1, 1)
+    for ready in (1.0, 0.6, 0.25):
+        bench.ready_prob = ready
+        messages = []
+        for _ in range(150):
+            msg = Message(bench.rng, bench.rng.choice(keys), bank=bench.rng.randrange(2),
+                          has_price=bench.rng.random() < 0.9, has_size=bench.rng.random() < 0.8)
+            if bench.rng.random() < 0.08:
+                msg.abort_after(bench.rng.randrange(len(msg.fields)))
+            messages.append(msg)
+        await bench.run_messages(messages, expect)
+
+
+@cocotb.test()
+async def test_forwarding_back_to_back(dut):
+    """Same-slot messages with every field in one cycle, back to back."""
+    bench, expect = await setup(dut, 104)
+    key = 0x12345678
+    await bench.edit(OP_MAP, key, slot=517, group=3, reset_state=1)
+    expect.map.map(key, 517, 3, 1, 1)
+    messages = []
+    for _ in range(40):
+        msg = Message(bench.rng, key)
+        msg.fields = [(name, 0) for name, _ in msg.fields]
+        msg.dmask = 63
+        messages.append(msg)
+    await bench.run_messages(messages, expect, gap=0)
+    # messages whose fields share a cycle with the next key
+    spread = []
+    for _ in range(40):
+        msg = Message(bench.rng, key)
+        msg.fields = [(name, bench.rng.choice([0, 1])) for name, _ in msg.fields]
+        spread.append(msg)
+    await bench.run_messages(spread, expect, gap=0)
+    dut._log.info("slot rereads %d, forwards %d", bench.rereads, bench.forwards)
+    assert bench.rereads > 0 and bench.forwards > 0, "both forwarding paths exercised"
+
+
+@cocotb.test()
+async def test_unmapped_and_canary(dut):
+    """Unmapped and canary messages use a zero state and update nothing."""
+    bench, expect = await setup(dut, 105)
+    key = 0xCAFEF00D
+    await bench.edit(OP_MAP, key, slot=4095, group=63, reset_state=1)
+    expect.map.map(key, 4095, 63, 1, 1)
+    messages = [Message(bench.rng, key)]
+    messages.append(Message(bench.rng, 0x0BADBEEF))
+    messages.append(Message(bench.rng, key, canary=True))
+    messages.append(Message(bench.rng, key))
+    nokey = Message(bench.rng, key)
+    nokey.has_key = False
+    nokey.fields = [f for f in nokey.fields if f[0] != "key"]
+    messages.append(nokey)
+    messages.append(Message(bench.rng, key))
+    await bench.run_messages(messages, expect)
+
+
+async def after(cycles, coroutine):
+    for _ in range(cycles):
+        await FallingEdge(cocotb.top.clk)
+    return await coroutine
+
+
+@cocotb.test()
+async def test_edit_races(dut):
+    """Edits and messages on one key and one slot apply in map-read order."""
+    bench, expect = await setup(dut, 106)
+    key = 0x00C0FFEE
+    other = 0x7777AAAA
+    await bench.edit(OP_MAP, key, slot=9, group=1, reset_state=1)
+    expect.map.map(key, 9, 1, 1, 1)
+    await bench.run_messages([Message(bench.rng, key) for _ in range(3)], expect)
+
+    edits = [
+        ("remap key", OP_MAP, key, dict(slot=10, group=2, enable=0, reset_state=1)),
+        ("map slot", OP_MAP, other, dict(slot=9, group=3, enable=1, reset_state=1)),
+        ("unmap key", OP_UNMAP, key, {}),
+        ("map key back", OP_MAP, key, dict(slot=9, group=4, enable=1, reset_state=0)),
+    ]
+    for name, op, edit_key, args in edits:
+        for offset in (-1, 0, 1, 2, 3):
+            # offset is the number of cycles from the command handshake to
+            # the message key; the key wins the map-read stage up to 1
+            msg = Message(bench.rng, key)
+            msg.fields = [(field, 0) for field, _ in msg.fields]
+
+            def apply():
+                if op == OP_MAP:
+                    return expect.map.map(edit_key, args["slot"], args["group"],
+                                          args["enable"], args["reset_state"])
+                return expect.map.unmap(edit_key)
+
+            edit_first = offset >= 2
+            code = apply() if edit_first else None
+            command = cocotb.start_soon(after(max(0, 1 - offset), bench.command(op, edit_key, **args)))
+            for _ in range(max(0, offset - 1)):
+                await FallingEdge(dut.clk)
+            count = len(bench.statuses)
+            await bench.run_messages([msg], expect)
+            await command
+            if not edit_first:
+                code = apply()
+            while len(bench.statuses) == count:
+                await RisingEdge(dut.clk)
+            assert (bench.statuses[-1] >> 8) & 255 == code, "%s at offset %d" % (name, offset)
+            await bench.run_messages([Message(bench.rng, key), Message(bench.rng, other)], expect)
+            # restore the starting map
+            for restore_key in (key, other):
+                if expect.map.lookup(restore_key) is not None:
+                    await bench.edit(OP_UNMAP, restore_key)
+                    expect.map.unmap(restore_key)
+            await bench.edit(OP_MAP, key, slot=9, group=1, reset_state=0)
+            expect.map.map(key, 9, 1, 1, 0)
+
+
+@cocotb.test()
+async def test_latency(dut):
+    """A key-only derived feature lands three cycles after its key pulse."""
+    bench, expect = await setup(dut, 107)
+    key = 0x00ABCDEF
+    await bench.edit(OP_MAP, key, slot=33, reset_state=1)
+    expect.map.map(key, 33, 0, 1, 1)
+    msg = Message(bench.rng, key)
+    msg.fields = [("key", 0), ("price", 4), ("size", 0)]
+    msg.dmask = 0b100111
+    start = len(bench.land_cycles)
+    await bench.run_messages([msg], expect)
+    first_land = bench.land_cycles[start][0]
+    assert first_land - bench.key_cycles[msg.ctx] == 3, "latency %d" % (
+        first_land - bench.key_cycles[msg.ctx])

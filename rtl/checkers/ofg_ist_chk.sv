@@ -1,0 +1,171 @@
+// ============================================================================
+// ofg_ist_chk.sv
+// Instrument state unit assertions
+// ============================================================================
+
+module ofg_ist_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        ist_msg_ready,
+    input logic        msg_ist_start_valid,
+    input logic [ 2:0] msg_ist_start_ctx,
+    input logic        msg_ist_key_valid,
+    input logic        msg_ist_end_valid,
+    input logic [ 2:0] msg_ist_end_ctx,
+    input logic        ist_fsb_ann_valid,
+    input logic        fsb_ist_ann_ready,
+    input logic [ 2:0] ist_fsb_ann_ctx,
+    input logic [ 3:0] ist_fsb_ann_mask,
+    input logic [23:0] ist_fsb_ann_feat,
+    input logic        ist_fsb_land_valid,
+    input logic [ 2:0] ist_fsb_land_ctx,
+    input logic [ 3:0] ist_fsb_land_mask,
+    input logic        ist_fsb_done_valid,
+    input logic [ 2:0] ist_fsb_done_ctx,
+    input logic        csr_ist_cmd_valid,
+    input logic        ist_csr_cmd_ready,
+    input logic        ist_csr_sts_valid,
+    input logic        csr_ist_sts_ready,
+    input logic        walking_q,
+    input logic        s1_effective,
+    input logic        s1_edit_q,
+    input logic        s1_lookup_q,
+    input logic        s2_valid_q,
+    input logic        s2_wasted_q,
+    input logic        s2_mapped_q,
+    input logic [11:0] s2_slot_q,
+    input logic        s3_writer_q,
+    input logic [11:0] s3_slot_q,
+    input logic [ 3:0] req_count_q,
+    input logic [ 3:0] beats_used
+);
+
+  // ==========================================================================
+  // Message bookkeeping
+  // ==========================================================================
+  logic [7:0] started_q;
+  logic [7:0] ended_q;
+  logic [1:0] commands_q;
+  logic       running_q;
+
+  // assertions start in the cycle after reset ends
+  wire        off = !running_q;
+
+  wire        start_take = msg_ist_start_valid && ist_msg_ready;
+  wire        end_take = msg_ist_end_valid && ist_msg_ready;
+  wire        sts_take = ist_csr_sts_valid && csr_ist_sts_ready;
+  wire        cmd_take = csr_ist_cmd_valid && ist_csr_cmd_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q  <= 8'd0;
+      ended_q    <= 8'd0;
+      commands_q <= 2'd0;
+      running_q  <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+      if (start_take) begin
+        started_q[msg_ist_start_ctx] <= 1'b1;
+        ended_q[msg_ist_start_ctx]   <= 1'b0;
+      end
+      if (end_take) begin
+        ended_q[msg_ist_end_ctx] <= 1'b1;
+      end
+      if (ist_fsb_done_valid) begin
+        started_q[ist_fsb_done_ctx] <= 1'b0;
+      end
+      commands_q <= commands_q + {1'b0, cmd_take} - {1'b0, sts_take};
+    end
+  end
+
+  // ==========================================================================
+  // Landing protocol
+  // ==========================================================================
+  wire ann_take = ist_fsb_ann_valid && fsb_ist_ann_ready;
+
+  a_land_after_announce :
+  assert property (@(posedge clk) disable iff (off)
+      ann_take |-> ##2 (ist_fsb_land_valid && (ist_fsb_land_ctx == $past(
+      ist_fsb_ann_ctx, 2
+  )) && (ist_fsb_land_mask == $past(
+      ist_fsb_ann_mask, 2
+  ))));
+
+  a_no_land_without_announce :
+  assert property (@(posedge clk) disable iff (off) ist_fsb_land_valid |-> $past(ann_take, 2));
+
+  a_announce_held :
+  assert property (@(posedge clk) disable iff (off)
+      (ist_fsb_ann_valid && !fsb_ist_ann_ready) |=>
+      (ist_fsb_ann_valid && $stable(
+      ist_fsb_ann_ctx
+  ) && $stable(
+      ist_fsb_ann_mask
+  ) && $stable(
+      ist_fsb_ann_feat
+  )));
+
+  a_announce_mask :
+  assert property (@(posedge clk) disable iff (off)
+      ist_fsb_ann_valid |-> (ist_fsb_ann_mask != 4'd0) &&
+                            ((ist_fsb_ann_mask & (ist_fsb_ann_mask + 4'd1)) == 4'd0));
+
+  a_land_started :
+  assert property (@(posedge clk) disable iff (off)
+      ist_fsb_land_valid |-> started_q[ist_fsb_land_ctx]);
+
+  // ==========================================================================
+  // One done per started message
+  // ==========================================================================
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (off) start_take |-> !started_q[msg_ist_start_ctx]);
+
+  a_done_once :
+  assert property (@(posedge clk) disable iff (off)
+      ist_fsb_done_valid |-> started_q[ist_fsb_done_ctx] && ended_q[ist_fsb_done_ctx]);
+
+  a_done_after_land :
+  assert property (@(posedge clk) disable iff (off)
+      ist_fsb_done_valid |-> !(ist_fsb_land_valid && (ist_fsb_land_ctx == ist_fsb_done_ctx)));
+
+  // ==========================================================================
+  // Commands
+  // ==========================================================================
+  a_one_status :
+  assert property (@(posedge clk) disable iff (off) sts_take |-> commands_q != 2'd0);
+
+  a_one_command :
+  assert property (@(posedge clk) disable iff (off) commands_q <= 2'd1);
+
+  a_walk_not_ready :
+  assert property (@(posedge clk) disable iff (off)
+      walking_q |-> !ist_msg_ready && !ist_csr_cmd_ready);
+
+  // ==========================================================================
+  // Pipeline hazards and map invariants
+  // ==========================================================================
+  // A pass reading a slot must never meet a write of that slot one stage
+  // ahead, because the forwarding path covers only older writes.
+  a_no_forward_gap :
+  assert property (@(posedge clk) disable iff (off)
+      (s2_valid_q && !s2_wasted_q && s2_mapped_q && s3_writer_q) |-> (s2_slot_q != s3_slot_q));
+
+  a_key_unique :
+  assert property (@(posedge clk) disable iff (off)
+      (s1_effective && (s1_lookup_q || s1_edit_q)) |-> $onehot0(
+      u_map.match
+  ));
+
+  a_request_bound :
+  assert property (@(posedge clk) disable iff (off) req_count_q <= 4'd8);
+
+  a_beat_bound :
+  assert property (@(posedge clk) disable iff (off) beats_used <= 4'd8);
+
+  a_msg_key_held :
+  assert property (@(posedge clk) disable iff (off)
+      (msg_ist_key_valid && !ist_msg_ready) |=> msg_ist_key_valid);
+
+endmodule
+
+bind ofg_ist ofg_ist_chk u_chk (.*);

@@ -1,0 +1,165 @@
+// ============================================================================
+// ofg_rx_chk.sv
+// Assertions on the receive payload stream and FIFO
+// ============================================================================
+
+module ofg_rx_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        rx_msg_valid,
+    input logic        msg_rx_ready,
+    input logic [ 1:0] rx_msg_kind,
+    input logic [63:0] rx_msg_data,
+    input logic [ 3:0] rx_msg_bytes,
+    input logic        rx_msg_last,
+    input logic [ 7:0] rx_msg_frame,
+    input logic        rx_msg_ok,
+    input logic        item_valid,
+    input logic [ 1:0] item_kind,
+    input logic [63:0] item_data,
+    input logic [ 3:0] item_bytes,
+    input logic        item_last,
+    input logic [ 7:0] item_frame,
+    input logic        item_ok,
+    input logic        admit,
+    input logic        data_fire,
+    input logic        end_item,
+    input logic [ 9:0] fifo_used,
+    input logic [ 9:0] fifo_ram_used,
+    input logic        fifo_empty,
+    input logic        fcs_valid,
+    input logic        end_fire,
+    input logic        end_a_preamble_q
+);
+
+  // Assertions sample rst_n for disable iff, which Verilator reports against
+  // the asynchronous reset of the design.
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam logic [1:0] KIND_DATA = 2'd0;
+  localparam logic [1:0] KIND_START = 2'd1;
+  localparam logic [1:0] KIND_END = 2'd2;
+
+  // --------------------------------------------------------------------------
+  // Stream bracketing state
+  // --------------------------------------------------------------------------
+  logic       in_datagram_q;
+  logic       after_last_q;
+  logic [7:0] start_frame_q;
+  wire        take = rx_msg_valid & msg_rx_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_datagram_q <= 1'b0;
+      after_last_q  <= 1'b0;
+    end else if (take) begin
+      case (rx_msg_kind)
+        KIND_START: begin
+          in_datagram_q <= 1'b1;
+          after_last_q  <= 1'b0;
+          start_frame_q <= rx_msg_frame;
+        end
+        KIND_END: in_datagram_q <= 1'b0;
+        default:  after_last_q <= rx_msg_last;
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Handshake
+  // --------------------------------------------------------------------------
+  a_no_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !rx_msg_valid);
+
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_msg_valid & !msg_rx_ready |=> rx_msg_valid & $stable(
+      rx_msg_kind
+  ) & $stable(
+      rx_msg_data
+  ) & $stable(
+      rx_msg_bytes
+  ) & $stable(
+      rx_msg_last
+  ) & $stable(
+      rx_msg_frame
+  ) & $stable(
+      rx_msg_ok
+  ));
+
+  a_kind_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_msg_valid |-> rx_msg_kind != 2'd3);
+
+  // --------------------------------------------------------------------------
+  // Bracketing
+  // --------------------------------------------------------------------------
+  a_start_outside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take & (rx_msg_kind == KIND_START) |-> !in_datagram_q);
+
+  a_data_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take & (rx_msg_kind == KIND_DATA) |-> in_datagram_q & !after_last_q);
+
+  a_data_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take & (rx_msg_kind == KIND_DATA) |-> (rx_msg_bytes != 4'd0) & (rx_msg_bytes <= 4'd8) &
+      (rx_msg_last | (rx_msg_bytes == 4'd8)));
+
+  a_end_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take & (rx_msg_kind == KIND_END) |-> in_datagram_q);
+
+  a_frame_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take & (rx_msg_kind != KIND_START) |-> rx_msg_frame == start_frame_q);
+
+  // --------------------------------------------------------------------------
+  // FIFO
+  // --------------------------------------------------------------------------
+  a_one_item :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({admit, data_fire, end_item}));
+
+  a_ram_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_ram_used <= 10'd512);
+
+  a_used_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_used <= 10'd514);
+
+  a_bypass_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_msg_valid & !fifo_empty |-> fifo_used != 10'd0);
+
+  // --------------------------------------------------------------------------
+  // Order through the FIFO and its bypass
+  // --------------------------------------------------------------------------
+  // Items must leave exactly in the order they were produced.
+  logic [79:0] order_queue[$];
+  wire [79:0] item_in = {item_kind, item_data, item_bytes, item_last, item_frame, item_ok};
+  wire [79:0] item_out = {
+    rx_msg_kind, rx_msg_data, rx_msg_bytes, rx_msg_last, rx_msg_frame, rx_msg_ok
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_queue.delete();
+    end else begin
+      if (item_valid) order_queue.push_back(item_in);
+      if (take) begin
+        a_order : assert (order_queue.size() != 0 && order_queue[0] == item_out);
+        if (order_queue.size() != 0) void'(order_queue.pop_front());
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Frame end
+  // --------------------------------------------------------------------------
+  a_fcs_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) end_fire & end_a_preamble_q |-> fcs_valid);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind ofg_rx ofg_rx_chk u_chk (.*);

@@ -1,0 +1,953 @@
+// ============================================================================
+// ofg_ist.v
+// Instrument state unit
+// ============================================================================
+
+module ofg_ist (
+    clk,
+    rst_n,
+    ist_msg_ready,
+    msg_ist_start_valid,
+    msg_ist_start_ctx,
+    msg_ist_start_bank,
+    msg_ist_start_flags,
+    msg_ist_start_has_key,
+    msg_ist_start_has_price,
+    msg_ist_start_has_size,
+    msg_ist_start_dmask,
+    msg_ist_start_dfeat,
+    msg_ist_start_time,
+    msg_ist_key_valid,
+    msg_ist_key_ctx,
+    msg_ist_key,
+    msg_ist_price_valid,
+    msg_ist_price_ctx,
+    msg_ist_price,
+    msg_ist_size_valid,
+    msg_ist_size_ctx,
+    msg_ist_size,
+    msg_ist_end_valid,
+    msg_ist_end_ctx,
+    msg_ist_end_abort,
+    ist_fsb_ann_valid,
+    fsb_ist_ann_ready,
+    ist_fsb_ann_ctx,
+    ist_fsb_ann_mask,
+    ist_fsb_ann_feat,
+    ist_fsb_land_valid,
+    ist_fsb_land_ctx,
+    ist_fsb_land_mask,
+    ist_fsb_land_value,
+    ist_fsb_done_valid,
+    ist_fsb_done_ctx,
+    ist_fsb_done_count,
+    ist_fsb_done_slot,
+    ist_fsb_done_mapped,
+    ist_fsb_done_enable,
+    ist_fsb_done_rgroup,
+    csr_ist_cmd_valid,
+    ist_csr_cmd_ready,
+    csr_cmd_desc,
+    ist_csr_sts_valid,
+    csr_ist_sts_ready,
+    ist_csr_sts_word,
+    mdl_cfg_ewma_k,
+    mdl_pw_valid,
+    mdl_pw_table,
+    mdl_pw_bank,
+    mdl_pw_addr,
+    mdl_pw_data,
+    ist_pw_ready
+);
+
+  `include "ofg_params.vh"
+  `include "ofg_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // messages from msg
+  output wire ist_msg_ready;
+  input wire msg_ist_start_valid;
+  input wire [OFG_CTX_W-1:0] msg_ist_start_ctx;
+  input wire msg_ist_start_bank;
+  input wire [OFG_FLAGS_W-1:0] msg_ist_start_flags;
+  input wire msg_ist_start_has_key;
+  input wire msg_ist_start_has_price;
+  input wire msg_ist_start_has_size;
+  input wire [OFG_DERIVED-1:0] msg_ist_start_dmask;
+  input wire [OFG_DERIVED*OFG_FEAT_ID_W-1:0] msg_ist_start_dfeat;
+  input wire [OFG_TIME_W-1:0] msg_ist_start_time;
+  input wire msg_ist_key_valid;
+  input wire [OFG_CTX_W-1:0] msg_ist_key_ctx;
+  input wire [OFG_KEY_W-1:0] msg_ist_key;
+  input wire msg_ist_price_valid;
+  input wire [OFG_CTX_W-1:0] msg_ist_price_ctx;
+  input wire [OFG_RAW_W-1:0] msg_ist_price;
+  input wire msg_ist_size_valid;
+  input wire [OFG_CTX_W-1:0] msg_ist_size_ctx;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the slot keeps the low 32 bits of a size
+  input wire [OFG_RAW_W-1:0] msg_ist_size;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire msg_ist_end_valid;
+  input wire [OFG_CTX_W-1:0] msg_ist_end_ctx;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // an aborted message sends no more fields, so the end alone decides done
+  input wire msg_ist_end_abort;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // derived features to fsb
+  output wire ist_fsb_ann_valid;
+  input wire fsb_ist_ann_ready;
+  output wire [OFG_CTX_W-1:0] ist_fsb_ann_ctx;
+  output wire [OFG_LAND-1:0] ist_fsb_ann_mask;
+  output wire [OFG_LAND*OFG_FEAT_ID_W-1:0] ist_fsb_ann_feat;
+  output wire ist_fsb_land_valid;
+  output wire [OFG_CTX_W-1:0] ist_fsb_land_ctx;
+  output wire [OFG_LAND-1:0] ist_fsb_land_mask;
+  output wire [OFG_LAND*OFG_FEAT_W-1:0] ist_fsb_land_value;
+  output reg ist_fsb_done_valid;
+  output reg [OFG_CTX_W-1:0] ist_fsb_done_ctx;
+  output reg [2:0] ist_fsb_done_count;
+  output reg [OFG_SLOT_W-1:0] ist_fsb_done_slot;
+  output reg ist_fsb_done_mapped;
+  output reg ist_fsb_done_enable;
+  output reg [OFG_RGRP_W-1:0] ist_fsb_done_rgroup;
+
+  // map edits
+  input wire csr_ist_cmd_valid;
+  output wire ist_csr_cmd_ready;
+  input wire [OFG_DESC_W-1:0] csr_cmd_desc;
+  output reg ist_csr_sts_valid;
+  input wire csr_ist_sts_ready;
+  output reg [31:0] ist_csr_sts_word;
+
+  // profile
+  input wire [2*OFG_EWMA_K_W-1:0] mdl_cfg_ewma_k;
+  input wire mdl_pw_valid;
+  input wire [OFG_PW_TABLE_W-1:0] mdl_pw_table;
+  input wire mdl_pw_bank;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only QUANT beats are taken: feature address, offset and shift
+  input wire [OFG_PW_ADDR_W-1:0] mdl_pw_addr;
+  input wire [OFG_PW_DATA_W-1:0] mdl_pw_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire ist_pw_ready;
+
+  localparam integer REQ_W = 3;
+  localparam integer REQS = 1 << REQ_W;
+  localparam integer BEAT_W = 3;
+  localparam integer SEL_W = 3;
+  localparam integer WALK_W = OFG_SLOT_W;
+  localparam integer QADDR_W = OFG_FEAT_ID_W + 1;
+  localparam integer QUANT_W = OFG_RAW_W + OFG_QSHIFT_W;
+  localparam integer DFEAT_W = OFG_DERIVED * OFG_FEAT_ID_W;
+  localparam integer LFEAT_W = OFG_LAND * OFG_FEAT_ID_W;
+  localparam integer LVALUE_W = OFG_LAND * OFG_FEAT_W;
+
+  // two beats per pass, three requests per cycle
+  localparam [BEAT_W:0] ROOM_LIMIT = 4'd6;
+  localparam [REQ_W:0] REQ_LIMIT = 4'd5;
+
+  // ==========================================================================
+  // Reset walk
+  // ==========================================================================
+  // Map and slot state are cleared by writing every word after reset, which
+  // takes 4,096 cycles. Message and command inputs stay not ready until the
+  // walk ends.
+  reg              alive_q;
+  reg              walking_q;
+  reg [WALK_W-1:0] walk_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q   <= 1'b0;
+      walking_q <= 1'b1;
+      walk_q    <= {WALK_W{1'b0}};
+    end else begin
+      alive_q <= 1'b1;
+      if (walking_q) begin
+        walk_q <= walk_q + 1'b1;
+        if (&walk_q) begin
+          walking_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  wire walk_map = walking_q && (walk_q[WALK_W-1:OFG_MAP_BUCKET_W] == 2'd0);
+
+  assign ist_pw_ready = alive_q;
+
+  wire                  pw_quant = mdl_pw_valid && alive_q && (mdl_pw_table == OFG_TBL_QUANT);
+
+  // ==========================================================================
+  // Map edit commands
+  // ==========================================================================
+  reg                   edit_busy_q;
+  reg                   edit_pending_q;
+  reg  [           3:0] edit_op_q;
+  reg  [           7:0] edit_tag_q;
+  reg  [ OFG_KEY_W-1:0] edit_key_q;
+  reg  [OFG_SLOT_W-1:0] edit_slot_q;
+  reg  [OFG_RGRP_W-1:0] edit_group_q;
+  reg                   edit_enable_q;
+  reg                   edit_reset_q;
+
+  wire [           3:0] cmd_op = csr_cmd_desc[OFG_CMD_OP_LSB+:4];
+  wire                  cmd_accept = csr_ist_cmd_valid && ist_csr_cmd_ready;
+  wire                  cmd_edit = (cmd_op == OFG_OP_INST_MAP) || (cmd_op == OFG_OP_INST_UNMAP);
+
+  assign ist_csr_cmd_ready = alive_q && !walking_q && !edit_busy_q;
+
+  always @(posedge clk) begin
+    if (cmd_accept) begin
+      edit_op_q     <= cmd_op;
+      edit_tag_q    <= csr_cmd_desc[OFG_CMD_TAG_LSB+:8];
+      edit_enable_q <= csr_cmd_desc[OFG_CMD_ENABLE_BIT];
+      edit_reset_q  <= csr_cmd_desc[OFG_CMD_RESET_BIT];
+      edit_key_q    <= csr_cmd_desc[32+:OFG_KEY_W];
+      edit_slot_q   <= csr_cmd_desc[64+:OFG_SLOT_W];
+      edit_group_q  <= csr_cmd_desc[64+16+:OFG_RGRP_W];
+    end
+  end
+
+  wire edit_map = edit_op_q == OFG_OP_INST_MAP;
+
+  // ==========================================================================
+  // Message records, one per context
+  // ==========================================================================
+  wire start_take = msg_ist_start_valid && ist_msg_ready;
+  wire key_take = msg_ist_key_valid && ist_msg_ready;
+  wire price_take = msg_ist_price_valid && ist_msg_ready;
+  wire size_take = msg_ist_size_valid && ist_msg_ready;
+  wire end_take = msg_ist_end_valid && ist_msg_ready;
+
+  reg [OFG_CTX-1:0] active_q;
+  reg [OFG_CTX-1:0] ended_q;
+  reg [OFG_CTX-1:0] keyed_q;
+  reg [OFG_CTX-1:0] canary_q;
+  reg [OFG_CTX-1:0] has_price_q;
+  reg [OFG_CTX-1:0] has_size_q;
+  reg [OFG_CTX-1:0] bank_q;
+  reg [OFG_CTX-1:0] key_issued_q;
+  reg [OFG_CTX-1:0] price_seen_q;
+  reg [OFG_CTX-1:0] size_seen_q;
+  reg [OFG_CTX-1:0] updated_q;
+  reg [OFG_CTX-1:0] mapped_q;
+  reg [OFG_CTX-1:0] enable_q;
+  reg [OFG_DERIVED-1:0] dmask_q[0:OFG_CTX-1];
+  reg [OFG_DERIVED-1:0] issued_q[0:OFG_CTX-1];
+  reg [DFEAT_W-1:0] dfeat_q[0:OFG_CTX-1];
+  reg [OFG_TIME_W-1:0] time_q[0:OFG_CTX-1];
+  reg [OFG_RAW_W-1:0] price_q[0:OFG_CTX-1];
+  reg [OFG_SIZE_W-1:0] size_q[0:OFG_CTX-1];
+  reg [OFG_SLOT_W-1:0] slot_q[0:OFG_CTX-1];
+  reg [OFG_RGRP_W-1:0] group_q[0:OFG_CTX-1];
+
+  // ==========================================================================
+  // Pass requests
+  // ==========================================================================
+  // A key starts the pass that looks the key up. A price or size that comes
+  // after that pass has left gets a pass of its own. Requests of one cycle
+  // are queued oldest message first.
+  wire price_pass = price_take && key_issued_q[msg_ist_price_ctx];
+  wire size_pass  = size_take && key_issued_q[msg_ist_size_ctx] &&
+                    !(price_pass && (msg_ist_size_ctx == msg_ist_price_ctx));
+
+  wire [1:0] in_count = {1'b0, price_pass} + {1'b0, size_pass} + {1'b0, key_take};
+
+  reg [OFG_CTX_W-1:0] req_ctx_q[0:REQS-1];
+  reg [REQS-1:0] req_is_key_q;
+  reg [OFG_KEY_W-1:0] req_key_q[0:REQS-1];
+  reg [REQ_W-1:0] req_head_q;
+  reg [REQ_W-1:0] req_tail_q;
+  reg [REQ_W:0] req_count_q;
+  reg ready_q;
+
+  wire [REQ_W-1:0] size_index = req_tail_q + {{(REQ_W - 1) {1'b0}}, price_pass};
+  wire [REQ_W-1:0] key_index = size_index + {{(REQ_W - 1) {1'b0}}, size_pass};
+
+  wire [OFG_CTX_W-1:0] in_first_ctx = price_pass ? msg_ist_price_ctx :
+                                      size_pass ? msg_ist_size_ctx : msg_ist_key_ctx;
+  wire in_first_is_key = !price_pass && !size_pass;
+
+  wire queue_empty = req_count_q == {(REQ_W + 1) {1'b0}};
+  wire has_req = !queue_empty || (in_count != 2'd0);
+  wire [OFG_CTX_W-1:0] head_ctx = queue_empty ? in_first_ctx : req_ctx_q[req_head_q];
+  wire head_is_key = queue_empty ? in_first_is_key : req_is_key_q[req_head_q];
+  wire [OFG_KEY_W-1:0] head_key = queue_empty ? msg_ist_key : req_key_q[req_head_q];
+
+  // ==========================================================================
+  // Map-read stage
+  // ==========================================================================
+  reg s1_valid_q;
+  reg [BEAT_W:0] s1_beats_q;
+  reg s2_valid_q;
+  reg s2_wasted_q;
+  wire [BEAT_W:0] beats_used;
+
+  wire s1_effective = s1_valid_q && !s2_wasted_q;
+  wire [BEAT_W:0] s1_pending = s1_valid_q ? s1_beats_q : {(BEAT_W + 1) {1'b0}};
+  wire room = (beats_used + s1_pending) <= ROOM_LIMIT;
+  wire issue_ok = alive_q && !walking_q && !s2_wasted_q && room;
+  wire issue_req = has_req && issue_ok;
+  wire issue_edit = !has_req && edit_pending_q && issue_ok;
+
+  // record as seen by the issuing pass, including this cycle's fields
+  wire price_now = price_seen_q[head_ctx] || (price_take && (msg_ist_price_ctx == head_ctx));
+  wire size_now = size_seen_q[head_ctx] || (size_take && (msg_ist_size_ctx == head_ctx));
+  wire key_now = head_is_key || key_issued_q[head_ctx];
+  wire price_ready = !has_price_q[head_ctx] || price_now;
+  wire size_ready = !has_size_q[head_ctx] || size_now;
+
+  wire [OFG_DERIVED-1:0] source_ready = {
+    key_now, key_now && price_ready, key_now && price_ready, key_now, key_now, key_now
+  };
+  wire [OFG_DERIVED-1:0] head_derived = dmask_q[head_ctx] & ~issued_q[head_ctx] & source_ready;
+  wire head_update = keyed_q[head_ctx] && key_now && !updated_q[head_ctx] && price_ready && size_ready;
+  wire head_lookup = head_is_key && keyed_q[head_ctx] && !canary_q[head_ctx];
+
+  // lanes: the first four selects go to beat A, the rest to beat B
+  reg [OFG_LAND*SEL_W-1:0] sel_a;
+  reg [OFG_LAND*SEL_W-1:0] sel_b;
+  reg [OFG_LAND-1:0] mask_a;
+  reg [OFG_LAND-1:0] mask_b;
+  reg [LFEAT_W-1:0] feat_a;
+  reg [LFEAT_W-1:0] feat_b;
+  reg [2:0] lanes;
+  integer d;
+
+  always @(*) begin
+    sel_a  = {(OFG_LAND * SEL_W) {1'b0}};
+    sel_b  = {(OFG_LAND * SEL_W) {1'b0}};
+    mask_a = {OFG_LAND{1'b0}};
+    mask_b = {OFG_LAND{1'b0}};
+    feat_a = {LFEAT_W{1'b0}};
+    feat_b = {LFEAT_W{1'b0}};
+    lanes  = 3'd0;
+    for (d = 0; d < OFG_DERIVED; d = d + 1) begin
+      if (head_derived[d]) begin
+        if (lanes < 3'd4) begin
+          sel_a[lanes[1:0]*SEL_W+:SEL_W] = d[SEL_W-1:0];
+          mask_a[lanes[1:0]] = 1'b1;
+          feat_a[lanes[1:0]*OFG_FEAT_ID_W+:OFG_FEAT_ID_W] = dfeat_q[head_ctx][d*OFG_FEAT_ID_W+:OFG_FEAT_ID_W];
+        end else begin
+          sel_b[lanes[1:0]*SEL_W+:SEL_W] = d[SEL_W-1:0];
+          mask_b[lanes[1:0]] = 1'b1;
+          feat_b[lanes[1:0]*OFG_FEAT_ID_W+:OFG_FEAT_ID_W] = dfeat_q[head_ctx][d*OFG_FEAT_ID_W+:OFG_FEAT_ID_W];
+        end
+        lanes = lanes + 3'd1;
+      end
+    end
+  end
+
+  wire [BEAT_W:0] head_beats = (lanes == 3'd0) ? 4'd0 : (lanes > 3'd4) ? 4'd2 : 4'd1;
+
+  // quantizer reads
+  reg [OFG_DERIVED-1:0] q_rd_en;
+  reg [OFG_DERIVED*QADDR_W-1:0] q_rd_addr;
+  integer qi;
+
+  always @(*) begin
+    for (qi = 0; qi < OFG_DERIVED; qi = qi + 1) begin
+      q_rd_en[qi] = issue_req && head_derived[qi];
+      q_rd_addr[qi*QADDR_W+:QADDR_W] = {
+        bank_q[head_ctx], dfeat_q[head_ctx][qi*OFG_FEAT_ID_W+:OFG_FEAT_ID_W]
+      };
+    end
+  end
+
+  // ==========================================================================
+  // Request queue and record updates
+  // ==========================================================================
+  wire [REQ_W:0] req_count_next = req_count_q + {2'b0, in_count} - {{REQ_W{1'b0}}, issue_req};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_head_q   <= {REQ_W{1'b0}};
+      req_tail_q   <= {REQ_W{1'b0}};
+      req_count_q  <= {(REQ_W + 1) {1'b0}};
+      req_is_key_q <= {REQS{1'b0}};
+      ready_q      <= 1'b0;
+    end else begin
+      if (price_pass) begin
+        req_is_key_q[req_tail_q] <= 1'b0;
+      end
+      if (size_pass) begin
+        req_is_key_q[size_index] <= 1'b0;
+      end
+      if (key_take) begin
+        req_is_key_q[key_index] <= 1'b1;
+      end
+      req_tail_q  <= req_tail_q + {{(REQ_W - 2) {1'b0}}, in_count};
+      req_count_q <= req_count_next;
+      if (issue_req) begin
+        req_head_q <= req_head_q + 1'b1;
+      end
+      ready_q <= !walking_q && (req_count_next <= REQ_LIMIT);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (price_pass) begin
+      req_ctx_q[req_tail_q] <= msg_ist_price_ctx;
+    end
+    if (size_pass) begin
+      req_ctx_q[size_index] <= msg_ist_size_ctx;
+    end
+    if (key_take) begin
+      req_ctx_q[key_index] <= msg_ist_key_ctx;
+      req_key_q[key_index] <= msg_ist_key;
+    end
+  end
+
+  assign ist_msg_ready = ready_q;
+
+  // compare-stage results written back to the record
+  wire                     s1_is_key;
+  wire    [ OFG_CTX_W-1:0] s1_ctx;
+  wire    [OFG_SLOT_W-1:0] s1_slot;
+  wire                     s1_mapped;
+  wire                     s1_edit;
+  wire                     s2_go;
+  wire                     s2_is_key;
+  wire                     s2_edit;
+  wire    [ OFG_CTX_W-1:0] s2_ctx;
+  wire    [OFG_RGRP_W-1:0] state_group;
+  wire                     state_enable;
+  reg                      done_pick;
+  reg     [ OFG_CTX_W-1:0] done_ctx;
+  integer                  rc;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q     <= {OFG_CTX{1'b0}};
+      ended_q      <= {OFG_CTX{1'b0}};
+      keyed_q      <= {OFG_CTX{1'b0}};
+      canary_q     <= {OFG_CTX{1'b0}};
+      has_price_q  <= {OFG_CTX{1'b0}};
+      has_size_q   <= {OFG_CTX{1'b0}};
+      bank_q       <= {OFG_CTX{1'b0}};
+      key_issued_q <= {OFG_CTX{1'b0}};
+      price_seen_q <= {OFG_CTX{1'b0}};
+      size_seen_q  <= {OFG_CTX{1'b0}};
+      updated_q    <= {OFG_CTX{1'b0}};
+      mapped_q     <= {OFG_CTX{1'b0}};
+      enable_q     <= {OFG_CTX{1'b0}};
+      for (rc = 0; rc < OFG_CTX; rc = rc + 1) begin
+        dmask_q[rc]  <= {OFG_DERIVED{1'b0}};
+        issued_q[rc] <= {OFG_DERIVED{1'b0}};
+        slot_q[rc]   <= {OFG_SLOT_W{1'b0}};
+        group_q[rc]  <= {OFG_RGRP_W{1'b0}};
+      end
+    end else begin
+      // message start
+      if (start_take) begin
+        active_q[msg_ist_start_ctx] <= 1'b1;
+        ended_q[msg_ist_start_ctx] <= 1'b0;
+        keyed_q[msg_ist_start_ctx]      <= msg_ist_start_has_key &&
+                                           !msg_ist_start_flags[OFG_FLAG_NO_MODEL] &&
+                                           !msg_ist_start_flags[OFG_FLAG_UNKNOWN];
+        canary_q[msg_ist_start_ctx] <= msg_ist_start_flags[OFG_FLAG_CANARY];
+        has_price_q[msg_ist_start_ctx] <= msg_ist_start_has_price;
+        has_size_q[msg_ist_start_ctx] <= msg_ist_start_has_size;
+        bank_q[msg_ist_start_ctx] <= msg_ist_start_bank;
+        key_issued_q[msg_ist_start_ctx] <= 1'b0;
+        price_seen_q[msg_ist_start_ctx] <= 1'b0;
+        size_seen_q[msg_ist_start_ctx] <= 1'b0;
+        updated_q[msg_ist_start_ctx] <= 1'b0;
+        mapped_q[msg_ist_start_ctx] <= 1'b0;
+        enable_q[msg_ist_start_ctx] <= 1'b0;
+        dmask_q[msg_ist_start_ctx] <= msg_ist_start_dmask;
+        issued_q[msg_ist_start_ctx] <= {OFG_DERIVED{1'b0}};
+        slot_q[msg_ist_start_ctx] <= {OFG_SLOT_W{1'b0}};
+        group_q[msg_ist_start_ctx] <= {OFG_RGRP_W{1'b0}};
+      end
+
+      // fields
+      if (price_take) begin
+        price_seen_q[msg_ist_price_ctx] <= 1'b1;
+      end
+      if (size_take) begin
+        size_seen_q[msg_ist_size_ctx] <= 1'b1;
+      end
+      if (end_take) begin
+        ended_q[msg_ist_end_ctx] <= 1'b1;
+      end
+
+      // pass issue
+      if (issue_req) begin
+        issued_q[head_ctx] <= issued_q[head_ctx] | head_derived;
+        if (head_update) begin
+          updated_q[head_ctx] <= 1'b1;
+        end
+        if (head_is_key) begin
+          key_issued_q[head_ctx] <= 1'b1;
+        end
+      end
+
+      // lookup result
+      if (s1_effective && !s1_edit && s1_is_key) begin
+        mapped_q[s1_ctx] <= s1_mapped;
+        slot_q[s1_ctx]   <= s1_slot;
+      end
+      if (s2_go && !s2_edit && s2_is_key) begin
+        enable_q[s2_ctx] <= state_enable;
+        group_q[s2_ctx]  <= state_group;
+      end
+
+      if (done_pick) begin
+        active_q[done_ctx] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start_take) begin
+      dfeat_q[msg_ist_start_ctx] <= msg_ist_start_dfeat;
+      time_q[msg_ist_start_ctx]  <= msg_ist_start_time;
+    end
+    // a template without a price field takes price 0
+    if (start_take) begin
+      price_q[msg_ist_start_ctx] <= {OFG_RAW_W{1'b0}};
+    end
+    if (price_take) begin
+      price_q[msg_ist_price_ctx] <= msg_ist_price;
+    end
+    if (size_take) begin
+      size_q[msg_ist_size_ctx] <= msg_ist_size[OFG_SIZE_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Compare stage
+  // ==========================================================================
+  reg                      s1_edit_q;
+  reg                      s1_is_key_q;
+  reg                      s1_lookup_q;
+  reg [     OFG_CTX_W-1:0] s1_ctx_q;
+  reg [     OFG_KEY_W-1:0] s1_key_q;
+  reg [   OFG_DERIVED-1:0] s1_derived_q;
+  reg                      s1_update_q;
+  reg [OFG_LAND*SEL_W-1:0] s1_sel_a_q;
+  reg [OFG_LAND*SEL_W-1:0] s1_sel_b_q;
+  reg [      OFG_LAND-1:0] s1_mask_a_q;
+  reg [      OFG_LAND-1:0] s1_mask_b_q;
+  reg [       LFEAT_W-1:0] s1_feat_a_q;
+  reg [       LFEAT_W-1:0] s1_feat_b_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q     <= 1'b0;
+      s1_beats_q     <= {(BEAT_W + 1) {1'b0}};
+      edit_pending_q <= 1'b0;
+    end else begin
+      if (!s2_wasted_q) begin
+        s1_valid_q <= issue_req || issue_edit;
+        s1_beats_q <= issue_req ? head_beats : {(BEAT_W + 1) {1'b0}};
+      end
+      if (cmd_accept && cmd_edit) begin
+        edit_pending_q <= 1'b1;
+      end else if (issue_edit) begin
+        edit_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_req || issue_edit) begin
+      s1_edit_q    <= issue_edit;
+      s1_is_key_q  <= issue_req && head_is_key;
+      s1_lookup_q  <= issue_req && head_lookup;
+      s1_ctx_q     <= head_ctx;
+      s1_key_q     <= issue_edit ? edit_key_q : head_key;
+      s1_derived_q <= issue_req ? head_derived : {OFG_DERIVED{1'b0}};
+      s1_update_q  <= issue_req && head_update;
+      s1_sel_a_q   <= sel_a;
+      s1_sel_b_q   <= sel_b;
+      s1_mask_a_q  <= mask_a;
+      s1_mask_b_q  <= mask_b;
+      s1_feat_a_q  <= feat_a;
+      s1_feat_b_q  <= feat_b;
+    end
+  end
+
+  assign s1_is_key = s1_is_key_q;
+  assign s1_ctx    = s1_ctx_q;
+  assign s1_edit   = s1_edit_q;
+
+  // map lookup
+  wire                  map_hit;
+  wire [OFG_SLOT_W-1:0] map_slot;
+  wire                  map_hazard;
+  wire                  edit_ok;
+  wire                  edit_way;
+  wire                  edit_state;
+  reg                   s2_writer_q;
+  reg  [OFG_SLOT_W-1:0] s2_slot_q;
+
+  wire                  hazard_valid = s2_valid_q && s2_writer_q;
+
+  ofg_ist_map u_map (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_valid    ((issue_req && head_lookup) || issue_edit),
+      .rd_key      (issue_edit ? edit_key_q : head_key),
+      .s1_effective(s1_effective),
+      .s1_key      (s1_key_q),
+      .s1_edit     (s1_edit_q),
+      .s1_edit_map (edit_map),
+      .s1_edit_slot(edit_slot_q),
+      .hazard_valid(hazard_valid),
+      .hazard_slot (s2_slot_q),
+      .s2_hold     (s2_wasted_q),
+      .hit         (map_hit),
+      .hit_slot    (map_slot),
+      .hit_hazard  (map_hazard),
+      .edit_ok     (edit_ok),
+      .edit_way    (edit_way),
+      .edit_state  (edit_state),
+      .walk_valid  (walk_map),
+      .walk_bucket (walk_q[OFG_MAP_BUCKET_W-1:0])
+  );
+
+  // slot, and whether the pass needs or writes the slot state
+  assign s1_mapped = s1_edit_q ? 1'b1 : s1_is_key_q ? (s1_lookup_q && map_hit) : mapped_q[s1_ctx_q];
+  assign s1_slot   = s1_edit_q ? edit_slot_q :
+                     s1_is_key_q ? (s1_lookup_q ? map_slot : {OFG_SLOT_W{1'b0}}) : slot_q[s1_ctx_q];
+
+  wire s1_needs_state = s1_edit_q ? edit_map :
+                        s1_mapped && (s1_is_key_q || (s1_derived_q != {OFG_DERIVED{1'b0}}) || s1_update_q);
+  wire s1_writer = s1_edit_q ? edit_state : (s1_update_q && s1_mapped);
+
+  // A pass on the slot that the pass ahead is about to write spends one cycle
+  // in the state-read stage rereading the slot, because the new EWMA is not
+  // ready in time to forward.
+  wire s1_hazard = s1_is_key_q && !s1_edit_q ? (s1_lookup_q && map_hazard) :
+                   (s1_needs_state && hazard_valid && (s1_slot == s2_slot_q));
+
+  // beats
+  wire [BEAT_W-1:0] beat_index;
+  wire alloc_valid = s1_effective && (s1_beats_q != {(BEAT_W + 1) {1'b0}});
+
+  // ==========================================================================
+  // State-read stage
+  // ==========================================================================
+  reg s2_edit_q;
+  reg s2_is_key_q;
+  reg s2_mapped_q;
+  reg [OFG_CTX_W-1:0] s2_ctx_q;
+  reg [BEAT_W:0] s2_beats_q;
+  reg [BEAT_W-1:0] s2_beat_index_q;
+  reg [OFG_LAND*SEL_W-1:0] s2_sel_a_q;
+  reg [OFG_LAND*SEL_W-1:0] s2_sel_b_q;
+  reg [OFG_LAND-1:0] s2_mask_a_q;
+  reg [OFG_LAND-1:0] s2_mask_b_q;
+  reg s2_has_price_q;
+  reg s2_has_size_q;
+  reg s2_bank_q;
+  reg [OFG_RGRP_W-1:0] s2_edit_group_q;
+  reg s2_edit_enable_q;
+  reg s2_edit_reset_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q  <= 1'b0;
+      s2_wasted_q <= 1'b0;
+      s2_writer_q <= 1'b0;
+    end else if (s2_wasted_q) begin
+      s2_wasted_q <= 1'b0;
+    end else begin
+      s2_valid_q  <= s1_effective;
+      s2_wasted_q <= s1_effective && s1_hazard;
+      s2_writer_q <= s1_effective && s1_writer;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_effective) begin
+      s2_edit_q        <= s1_edit_q;
+      s2_is_key_q      <= s1_is_key_q;
+      s2_mapped_q      <= s1_mapped;
+      s2_slot_q        <= s1_slot;
+      s2_ctx_q         <= s1_ctx_q;
+      s2_beats_q       <= s1_beats_q;
+      s2_beat_index_q  <= beat_index;
+      s2_sel_a_q       <= s1_sel_a_q;
+      s2_sel_b_q       <= s1_sel_b_q;
+      s2_mask_a_q      <= s1_mask_a_q;
+      s2_mask_b_q      <= s1_mask_b_q;
+      s2_has_price_q   <= has_price_q[s1_ctx_q];
+      s2_has_size_q    <= has_size_q[s1_ctx_q];
+      s2_bank_q        <= bank_q[s1_ctx_q];
+      s2_edit_group_q  <= edit_group_q;
+      s2_edit_enable_q <= edit_enable_q;
+      s2_edit_reset_q  <= edit_reset_q;
+    end
+  end
+
+  assign s2_go     = s2_valid_q && !s2_wasted_q;
+  assign s2_is_key = s2_is_key_q;
+  assign s2_edit   = s2_edit_q;
+  assign s2_ctx    = s2_ctx_q;
+
+  wire                      st_rd_en = s2_wasted_q || (s1_effective && s1_needs_state);
+  wire [    OFG_SLOT_W-1:0] st_rd_addr = s2_wasted_q ? s2_slot_q : s1_slot;
+
+  // ==========================================================================
+  // Update stage
+  // ==========================================================================
+  reg                       s3_valid_q;
+  reg                       s3_writer_q;
+  reg                       s3_edit_q;
+  reg  [     OFG_CTX_W-1:0] s3_ctx_q;
+  reg  [    OFG_SLOT_W-1:0] s3_slot_q;
+  reg  [          BEAT_W:0] s3_beats_q;
+  reg  [        BEAT_W-1:0] s3_beat_index_q;
+  reg  [OFG_LAND*SEL_W-1:0] s3_sel_a_q;
+  reg  [OFG_LAND*SEL_W-1:0] s3_sel_b_q;
+  reg  [      OFG_LAND-1:0] s3_mask_a_q;
+  reg  [      OFG_LAND-1:0] s3_mask_b_q;
+  reg                       s3_has_price_q;
+  reg                       s3_has_size_q;
+  reg                       s3_bank_q;
+  reg  [    OFG_RGRP_W-1:0] s3_edit_group_q;
+  reg                       s3_edit_enable_q;
+  reg                       s3_edit_reset_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid_q  <= 1'b0;
+      s3_writer_q <= 1'b0;
+    end else begin
+      s3_valid_q  <= s2_go;
+      s3_writer_q <= s2_go && s2_writer_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_go) begin
+      s3_edit_q        <= s2_edit_q;
+      s3_ctx_q         <= s2_ctx_q;
+      s3_slot_q        <= s2_slot_q;
+      s3_beats_q       <= s2_beats_q;
+      s3_beat_index_q  <= s2_beat_index_q;
+      s3_sel_a_q       <= s2_sel_a_q;
+      s3_sel_b_q       <= s2_sel_b_q;
+      s3_mask_a_q      <= s2_mask_a_q;
+      s3_mask_b_q      <= s2_mask_b_q;
+      s3_has_price_q   <= s2_has_price_q;
+      s3_has_size_q    <= s2_has_size_q;
+      s3_bank_q        <= s2_bank_q;
+      s3_edit_group_q  <= s2_edit_group_q;
+      s3_edit_enable_q <= s2_edit_enable_q;
+      s3_edit_reset_q  <= s2_edit_reset_q;
+    end
+  end
+
+  wire [OFG_DERIVED*OFG_FEAT_W-1:0] derived_value;
+
+  ofg_ist_calc u_calc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pw_write      (pw_quant),
+      .pw_bank       (mdl_pw_bank),
+      .pw_feat       (mdl_pw_addr[OFG_FEAT_ID_W-1:0]),
+      .pw_quant      (mdl_pw_data[QUANT_W-1:0]),
+      .q_rd_en       (q_rd_en),
+      .q_rd_addr     (q_rd_addr),
+      .s1_load       (s1_effective),
+      .s1_price      (price_q[s1_ctx_q]),
+      .s1_size       (size_q[s1_ctx_q]),
+      .s1_time       (time_q[s1_ctx_q]),
+      .st_rd_en      (st_rd_en),
+      .st_rd_addr    (st_rd_addr),
+      .s2_go         (s2_go),
+      .s2_mapped     (s2_mapped_q),
+      .s2_slot       (s2_slot_q),
+      .s2_group      (state_group),
+      .s2_enable     (state_enable),
+      .s3_write      (s3_writer_q),
+      .s3_slot       (s3_slot_q),
+      .s3_edit       (s3_edit_q),
+      .s3_has_price  (s3_has_price_q),
+      .s3_has_size   (s3_has_size_q),
+      .s3_ewma_k     (mdl_cfg_ewma_k[s3_bank_q*OFG_EWMA_K_W+:OFG_EWMA_K_W]),
+      .s3_edit_group (s3_edit_group_q),
+      .s3_edit_enable(s3_edit_enable_q),
+      .s3_edit_reset (s3_edit_reset_q),
+      .s3_value      (derived_value),
+      .walk_valid    (walking_q),
+      .walk_slot     (walk_q)
+  );
+
+  // lanes of the two beats
+  reg     [LVALUE_W-1:0] value_a;
+  reg     [LVALUE_W-1:0] value_b;
+  integer                l;
+
+  always @(*) begin
+    value_a = {LVALUE_W{1'b0}};
+    value_b = {LVALUE_W{1'b0}};
+    for (l = 0; l < OFG_LAND; l = l + 1) begin
+      if (s3_mask_a_q[l]) begin
+        value_a[l*OFG_FEAT_W+:OFG_FEAT_W] = derived_value[s3_sel_a_q[l*SEL_W+:SEL_W]*OFG_FEAT_W+:OFG_FEAT_W];
+      end
+      if (s3_mask_b_q[l]) begin
+        value_b[l*OFG_FEAT_W+:OFG_FEAT_W] = derived_value[s3_sel_b_q[l*SEL_W+:SEL_W]*OFG_FEAT_W+:OFG_FEAT_W];
+      end
+    end
+  end
+
+  wire [OFG_CTX-1:0] land_present;
+
+  ofg_ist_land u_land (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc_valid (alloc_valid),
+      .alloc_two   (s1_beats_q[1]),
+      .alloc_fast  (!s1_hazard),
+      .alloc_ctx   (s1_ctx_q),
+      .alloc_mask_a(s1_mask_a_q),
+      .alloc_feat_a(s1_feat_a_q),
+      .alloc_mask_b(s1_mask_b_q),
+      .alloc_feat_b(s1_feat_b_q),
+      .alloc_index (beat_index),
+      .fill_valid  (s3_valid_q && (s3_beats_q != {(BEAT_W + 1) {1'b0}})),
+      .fill_two    (s3_beats_q[1]),
+      .fill_index  (s3_beat_index_q),
+      .fill_value_a(value_a),
+      .fill_value_b(value_b),
+      .ann_valid   (ist_fsb_ann_valid),
+      .ann_ready   (fsb_ist_ann_ready),
+      .ann_ctx     (ist_fsb_ann_ctx),
+      .ann_mask    (ist_fsb_ann_mask),
+      .ann_feat    (ist_fsb_ann_feat),
+      .land_valid  (ist_fsb_land_valid),
+      .land_ctx    (ist_fsb_land_ctx),
+      .land_mask   (ist_fsb_land_mask),
+      .land_value  (ist_fsb_land_value),
+      .used        (beats_used),
+      .present     (land_present)
+  );
+
+  // ==========================================================================
+  // Edit status
+  // ==========================================================================
+  reg [7:0] edit_code;
+
+  always @(*) begin
+    if (edit_ok) begin
+      edit_code = OFG_ST_OK;
+    end else if (edit_map) begin
+      edit_code = OFG_ST_MAP_FULL;
+    end else begin
+      edit_code = OFG_ST_NOT_MAPPED;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edit_busy_q       <= 1'b0;
+      ist_csr_sts_valid <= 1'b0;
+      ist_csr_sts_word  <= 32'd0;
+    end else begin
+      if (cmd_accept) begin
+        edit_busy_q <= 1'b1;
+        if (!cmd_edit) begin
+          ist_csr_sts_valid <= 1'b1;
+          ist_csr_sts_word <= {
+            1'b1, 3'b000, cmd_op, csr_cmd_desc[OFG_CMD_TAG_LSB+:8], OFG_ST_BAD_OPCODE, 8'd0
+          };
+        end
+      end else if (s1_effective && s1_edit_q) begin
+        ist_csr_sts_valid <= 1'b1;
+        ist_csr_sts_word <= {
+          1'b1, 3'b000, edit_op_q, edit_tag_q, edit_code, 7'd0, edit_ok && edit_way
+        };
+      end else if (ist_csr_sts_valid && csr_ist_sts_ready) begin
+        ist_csr_sts_valid <= 1'b0;
+        edit_busy_q       <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Done
+  // ==========================================================================
+  // A message is done once its end is seen and no request, stage or beat
+  // still holds its context.
+  reg     [OFG_CTX-1:0] present;
+  reg     [  REQ_W-1:0] req_live;
+  integer               p;
+
+  always @(*) begin
+    present = land_present;
+    for (p = 0; p < REQS; p = p + 1) begin
+      req_live = p[REQ_W-1:0] - req_head_q;
+      if ({1'b0, req_live} < req_count_q) begin
+        present[req_ctx_q[p]] = 1'b1;
+      end
+    end
+    if (s1_valid_q && !s1_edit_q) begin
+      present[s1_ctx_q] = 1'b1;
+    end
+    if (s2_valid_q && !s2_edit_q) begin
+      present[s2_ctx_q] = 1'b1;
+    end
+    if (s3_valid_q && !s3_edit_q) begin
+      present[s3_ctx_q] = 1'b1;
+    end
+  end
+
+  wire [OFG_CTX-1:0] done_ready = active_q & ended_q & ~present;
+
+  integer dc;
+
+  always @(*) begin
+    done_pick = 1'b0;
+    done_ctx  = {OFG_CTX_W{1'b0}};
+    for (dc = OFG_CTX - 1; dc >= 0; dc = dc - 1) begin
+      if (done_ready[dc]) begin
+        done_pick = 1'b1;
+        done_ctx  = dc[OFG_CTX_W-1:0];
+      end
+    end
+  end
+
+  function [2:0] count_bits;
+    input [OFG_DERIVED-1:0] bits;
+    integer c;
+    begin
+      count_bits = 3'd0;
+      for (c = 0; c < OFG_DERIVED; c = c + 1) begin
+        count_bits = count_bits + {2'b0, bits[c]};
+      end
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ist_fsb_done_valid  <= 1'b0;
+      ist_fsb_done_ctx    <= {OFG_CTX_W{1'b0}};
+      ist_fsb_done_count  <= 3'd0;
+      ist_fsb_done_slot   <= {OFG_SLOT_W{1'b0}};
+      ist_fsb_done_mapped <= 1'b0;
+      ist_fsb_done_enable <= 1'b0;
+      ist_fsb_done_rgroup <= {OFG_RGRP_W{1'b0}};
+    end else begin
+      ist_fsb_done_valid <= done_pick;
+      if (done_pick) begin
+        ist_fsb_done_ctx    <= done_ctx;
+        ist_fsb_done_count  <= count_bits(issued_q[done_ctx]);
+        ist_fsb_done_slot   <= slot_q[done_ctx];
+        ist_fsb_done_mapped <= mapped_q[done_ctx];
+        ist_fsb_done_enable <= enable_q[done_ctx];
+        ist_fsb_done_rgroup <= group_q[done_ctx];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+-f rtl/ofg_ist.f
+rtl/checkers/ofg_ist_chk.sv

@@ -1,0 +1,493 @@
+// ============================================================================
+// ofg_rx.v
+// XGMII receive front end and payload stream
+// ============================================================================
+
+module ofg_rx (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [ 63:0] xgmii_rxd,
+    input  wire [  7:0] xgmii_rxc,
+    input  wire [ 63:0] tod_ns,
+    input  wire [ 15:0] cfg_udp_port,
+    input  wire         cfg_vlan_untagged,
+    input  wire         cfg_vlan_tagged,
+    input  wire         cfg_vlan_match,
+    input  wire [ 11:0] cfg_vlan_id,
+    input  wire [  7:0] cfg_group_en,
+    input  wire [255:0] cfg_group_addr,
+    output wire         rx_msg_valid,
+    input  wire         msg_rx_ready,
+    output wire [  1:0] rx_msg_kind,
+    output wire [ 63:0] rx_msg_data,
+    output wire [  3:0] rx_msg_bytes,
+    output wire         rx_msg_last,
+    output wire [  7:0] rx_msg_frame,
+    output wire         rx_msg_ok,
+    output wire         rx_busy,
+    output wire [  7:0] rx_csr_event
+);
+
+  `include "ofg_params.vh"
+
+  localparam [7:0] XG_START = 8'hFB;
+  localparam [7:0] XG_TERM = 8'hFD;
+  localparam [7:0] XG_PREAMBLE = 8'h55;
+  localparam [7:0] XG_SFD = 8'hD5;
+  localparam integer ITEM_W = 2 + 64 + 4 + 1 + OFG_FRAME_W + 1;
+  localparam [11:0] FRAME_MIN = 12'd64;
+  localparam [11:0] FRAME_MAX = 12'd1518;
+  localparam [11:0] FRAME_MAX_TAGGED = 12'd1522;
+  localparam [16:0] FRAME_OVERHEAD = 17'd18;
+  localparam [13:0] FIFO_ITEMS = OFG_FIFO_WORDS[13:0];
+
+  // ==========================================================================
+  // Input register
+  // ==========================================================================
+  reg [ 63:0] rxd_q;
+  reg [  7:0] rxc_q;
+  reg [63:16] prev_q;
+  reg [ 63:0] tod_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxc_q <= 8'h00;
+    end else begin
+      rxc_q <= xgmii_rxc;
+    end
+  end
+
+  always @(posedge clk) begin
+    rxd_q  <= xgmii_rxd;
+    prev_q <= rxd_q[63:16];
+    tod_q  <= tod_ns;
+  end
+
+  // ==========================================================================
+  // Control decode
+  // ==========================================================================
+  reg         busy_q;
+  reg         high_q;
+  reg  [ 7:0] word_q;
+  reg  [ 7:0] half_index_q;
+  reg         preamble_ok_q;
+  reg         error_q;
+  reg  [63:0] tod_start_q;
+
+  wire [ 7:0] lane_term;
+  genvar gl;
+  generate
+    for (gl = 0; gl < 8; gl = gl + 1) begin : g_lane
+      assign lane_term[gl] = rxc_q[gl] & (rxd_q[8*gl+:8] == XG_TERM);
+    end
+  endgenerate
+
+  wire    [7:0] term_lanes = busy_q ? lane_term : 8'h00;
+  wire          term_now = |term_lanes;
+  reg     [2:0] term_lane;
+  reg     [7:0] before_term;
+  integer       l;
+
+  always @* begin
+    term_lane   = 3'd0;
+    before_term = 8'h00;
+    for (l = 7; l >= 0; l = l - 1) begin
+      if (term_lanes[l]) term_lane = l[2:0];
+    end
+    for (l = 0; l < 8; l = l + 1) begin
+      before_term[l] = ~|(term_lanes & ~(8'hFE << l));
+    end
+  end
+
+  wire start_low = rxc_q[0] & (rxd_q[7:0] == XG_START);
+  wire start_high_lane = rxc_q[4] & (rxd_q[39:32] == XG_START);
+  wire start_now = (~busy_q & (start_low | start_high_lane)) |
+                   (term_now & ~term_lane[2] & start_high_lane);
+  wire start_high = ~(~busy_q & start_low);
+
+  // preamble, whole in the /S/ word or split over two words
+  wire preamble_low = (rxd_q[63:8] == {XG_SFD, {6{XG_PREAMBLE}}}) & (rxc_q[7:1] == 7'd0);
+  wire preamble_high = (rxd_q[63:40] == {3{XG_PREAMBLE}}) & (rxc_q[7:5] == 3'd0);
+  wire preamble_tail = (rxd_q[31:0] == {XG_SFD, {3{XG_PREAMBLE}}}) & (rxc_q[3:0] == 4'd0);
+  wire sfd_word = busy_q & high_q & (word_q == 8'd1);
+  wire preamble_now = preamble_ok_q & (~sfd_word | preamble_tail);
+
+  // error characters between the SFD and /T/
+  wire [7:0] data_lanes = (sfd_word) ? 8'hF0 : 8'hFF;
+  wire error_now = busy_q & |(rxc_q & data_lanes & before_term);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q        <= 1'b0;
+      high_q        <= 1'b0;
+      word_q        <= 8'd0;
+      half_index_q  <= 8'd0;
+      preamble_ok_q <= 1'b0;
+      error_q       <= 1'b0;
+    end else if (start_now) begin
+      busy_q        <= 1'b1;
+      high_q        <= start_high;
+      word_q        <= 8'd1;
+      half_index_q  <= start_high ? 8'd1 : 8'd2;
+      preamble_ok_q <= start_high ? preamble_high : preamble_low;
+      error_q       <= 1'b0;
+    end else if (busy_q) begin
+      busy_q        <= ~term_now;
+      word_q        <= (word_q == 8'hFF) ? word_q : word_q + 8'd1;
+      half_index_q  <= (half_index_q >= 8'hFD) ? half_index_q : half_index_q + 8'd2;
+      preamble_ok_q <= preamble_now;
+      error_q       <= error_q | error_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start_now) tod_start_q <= tod_q;
+  end
+
+  // ==========================================================================
+  // Header check
+  // ==========================================================================
+  wire        decide;
+  wire        admit;
+  wire        header_bad;
+  wire        filter_bad;
+  wire        split_high;
+  wire        decided_q;
+  wire        tagged_q;
+  wire [15:0] ip_length_q;
+  wire [15:0] payload_q;
+  wire [13:0] items_q;
+  reg         room_ok_q;
+
+  ofg_rx_hdr u_hdr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .frame_start      (start_now),
+      .busy             (busy_q),
+      .preamble_ok      (preamble_ok_q),
+      .half_index       (half_index_q),
+      .word             (rxd_q[47:0]),
+      .word_prev        (prev_q[63:32]),
+      .term_lanes       (term_lanes[5:0]),
+      .room_ok          (room_ok_q),
+      .cfg_udp_port     (cfg_udp_port),
+      .cfg_vlan_untagged(cfg_vlan_untagged),
+      .cfg_vlan_tagged  (cfg_vlan_tagged),
+      .cfg_vlan_match   (cfg_vlan_match),
+      .cfg_vlan_id      (cfg_vlan_id),
+      .cfg_group_en     (cfg_group_en),
+      .cfg_group_addr   (cfg_group_addr),
+      .decide           (decide),
+      .admit            (admit),
+      .header_bad       (header_bad),
+      .filter_bad       (filter_bad),
+      .split_high       (split_high),
+      .decided_q        (decided_q),
+      .tagged_q         (tagged_q),
+      .ip_length_q      (ip_length_q),
+      .payload_q        (payload_q),
+      .items_q          (items_q)
+  );
+
+  // ==========================================================================
+  // FCS
+  // ==========================================================================
+  // The frame-aligned word starts at the destination MAC. With a lane-4 start
+  // a /T/ past lane 4 leaves a few bytes for one more word (defer).
+  reg         defer_q;
+  reg         defer_first_q;
+  reg  [ 2:0] defer_lane_q;
+  // fcs_valid is observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        fcs_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        fcs_ok;
+
+  wire [63:0] frame_word = high_q ? {rxd_q[31:0], prev_q[63:32]} : rxd_q;
+  wire [ 7:0] first_word = high_q ? 8'd2 : 8'd1;
+  wire        defer_now = term_now & high_q & (term_lane > 3'd4);
+  wire        crc_first = (busy_q & (word_q == first_word)) | (defer_q & defer_first_q);
+  wire        crc_valid = (busy_q & (word_q >= first_word)) | defer_q;
+  wire        crc_final = defer_q | (term_now & ~defer_now);
+  reg  [ 3:0] crc_bytes;
+
+  always @* begin
+    if (defer_q) crc_bytes = {1'b0, defer_lane_q} - 4'd4;
+    else if (~term_now | defer_now) crc_bytes = 4'd8;
+    else if (high_q) crc_bytes = 4'd4 + {1'b0, term_lane};
+    else crc_bytes = {1'b0, term_lane};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      defer_q <= 1'b0;
+    end else begin
+      defer_q <= defer_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    defer_first_q <= word_q == 8'd1;
+    defer_lane_q  <= term_lane;
+  end
+
+  ofg_rx_crc u_crc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (crc_valid),
+      .in_first (crc_first),
+      .in_final (crc_final),
+      .in_bytes (crc_bytes),
+      .in_data  (frame_word),
+      .fcs_valid(fcs_valid),
+      .fcs_ok   (fcs_ok)
+  );
+
+  // ==========================================================================
+  // Frame end pipeline
+  // ==========================================================================
+  // Stage a holds the /T/ snapshot, stage b the length checks, and stages c
+  // and d wait for the FCS result.
+  reg        admitted_q;
+  reg        end_a_q;
+  reg [ 7:0] end_a_word_q;
+  reg [ 2:0] end_a_lane_q;
+  reg        end_a_high_q;
+  reg        end_a_defer_q;
+  reg        end_a_error_q;
+  reg        end_a_preamble_q;
+  reg        end_a_decided_q;
+  reg        end_a_admit_q;
+  reg        end_a_tagged_q;
+  reg [16:0] end_a_limit_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admitted_q <= 1'b0;
+      end_a_q    <= 1'b0;
+    end else begin
+      end_a_q <= term_now;
+      if (term_now) admitted_q <= 1'b0;
+      else if (admit) admitted_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (term_now) begin
+      end_a_word_q     <= word_q;
+      end_a_lane_q     <= term_lane;
+      end_a_high_q     <= high_q;
+      end_a_defer_q    <= defer_now;
+      end_a_error_q    <= error_q | error_now;
+      end_a_preamble_q <= preamble_now;
+      end_a_decided_q  <= decided_q | decide;
+      end_a_admit_q    <= admitted_q | admit;
+      end_a_tagged_q   <= tagged_q;
+      end_a_limit_q    <= {1'b0, ip_length_q} + FRAME_OVERHEAD + {14'd0, tagged_q, 2'b00};
+    end
+  end
+
+  // frame length from the first destination byte to the last FCS byte
+  wire [11:0] frame_length = {1'b0, end_a_word_q, 3'b000} + {9'd0, end_a_lane_q} -
+                             (end_a_high_q ? 12'd12 : 12'd8);
+  wire runt = frame_length < FRAME_MIN;
+  wire oversize = frame_length > (end_a_tagged_q ? FRAME_MAX_TAGGED : FRAME_MAX);
+  wire short = {5'd0, frame_length} < end_a_limit_q;
+
+  // status bits: admit, ok without FCS, header, length, error, preamble
+  localparam integer ST_W = 6;
+  reg [ST_W-1:0] end_b_q, end_c_q, end_d_q;
+  reg end_b_valid_q, end_c_valid_q, end_d_valid_q;
+  reg end_b_defer_q, end_c_defer_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_b_valid_q <= 1'b0;
+      end_c_valid_q <= 1'b0;
+      end_d_valid_q <= 1'b0;
+    end else begin
+      end_b_valid_q <= end_a_q;
+      end_c_valid_q <= end_b_valid_q;
+      end_d_valid_q <= end_c_valid_q & end_c_defer_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    end_b_q <= {
+      end_a_admit_q,
+      ~end_a_error_q & ~runt & ~oversize & ~short,
+      ~end_a_preamble_q | ~end_a_decided_q,
+      end_a_preamble_q & (runt | oversize),
+      end_a_preamble_q & end_a_error_q,
+      end_a_preamble_q
+    };
+    end_b_defer_q <= end_a_defer_q;
+    end_c_q <= end_b_q;
+    end_c_defer_q <= end_b_defer_q;
+    end_d_q <= end_c_q;
+  end
+
+  wire            end_fire = (end_c_valid_q & ~end_c_defer_q) | end_d_valid_q;
+  wire [ST_W-1:0] end_status = end_d_valid_q ? end_d_q : end_c_q;
+  wire            end_item = end_fire & end_status[5];
+  wire            end_ok = end_status[4] & fcs_ok;
+
+  // ==========================================================================
+  // Payload items
+  // ==========================================================================
+  reg             datagram_q;
+  reg             split_q;
+  reg  [    15:0] remain_q;
+  reg             remain_small_q;
+  reg  [     7:0] tag_q;
+  reg  [     7:0] frame_count_q;
+  reg             ended_q;
+  reg  [     2:0] ended_lane_q;
+  reg             ended_empty_q;
+
+  // bytes of the item window that belong to the frame
+  wire [     4:0] window_skip = split_q ? 5'd6 : 5'd2;
+  reg  [     4:0] avail;
+
+  always @* begin
+    if (ended_q) begin
+      avail = ({2'b00, ended_lane_q} > window_skip) ? {2'b00, ended_lane_q} - window_skip : 5'd0;
+    end else if (term_now) begin
+      avail = 5'd8 + {2'b00, term_lane} - window_skip;
+    end else begin
+      avail = 5'd8;
+    end
+  end
+
+  wire [ 3:0] avail_item = (avail > 5'd8) ? 4'd8 : avail[3:0];
+  wire        data_fire = datagram_q & ~(ended_q & ended_empty_q);
+  wire        fits = remain_small_q & (remain_q[3:0] <= avail_item);
+  wire        data_last = fits | ended_q | (term_now & (avail <= 5'd8));
+  wire [ 3:0] data_bytes = fits ? remain_q[3:0] : avail_item;
+  wire [63:0] data_word = split_q ? {rxd_q[47:0], prev_q[63:48]} : {rxd_q[15:0], prev_q[63:16]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      datagram_q    <= 1'b0;
+      frame_count_q <= 8'd0;
+      ended_q       <= 1'b0;
+    end else begin
+      ended_q <= term_now;
+      if (admit) begin
+        datagram_q    <= payload_q != 16'd0;
+        frame_count_q <= frame_count_q + 8'd1;
+      end else if (datagram_q) begin
+        datagram_q <= data_fire & ~data_last;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    ended_lane_q  <= term_lane;
+    ended_empty_q <= {2'b00, term_lane} <= window_skip;
+    // remain_q only has to be exact while more than one item is left
+    if (admit) begin
+      split_q        <= split_high;
+      remain_q       <= payload_q;
+      remain_small_q <= payload_q <= 16'd8;
+      tag_q          <= frame_count_q;
+    end else if (data_fire) begin
+      remain_q       <= remain_q - 16'd8;
+      remain_small_q <= remain_q <= 16'd16;
+    end
+  end
+
+  // ==========================================================================
+  // Item FIFO
+  // ==========================================================================
+  reg  [       1:0] item_kind;
+  reg  [      63:0] item_data;
+  reg  [       3:0] item_bytes;
+  reg               item_last;
+  reg  [       7:0] item_frame;
+  reg               item_ok;
+  wire              item_valid = admit | data_fire | end_item;
+  wire [ITEM_W-1:0] fifo_out;
+  wire [       9:0] fifo_used;
+  // FIFO state for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       9:0] fifo_ram_used;
+  wire              fifo_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @* begin
+    item_kind  = OFG_RXK_END;
+    item_data  = 64'd0;
+    item_bytes = 4'd0;
+    item_last  = 1'b0;
+    item_frame = tag_q;
+    item_ok    = 1'b0;
+    if (admit) begin
+      item_kind  = OFG_RXK_START;
+      item_data  = tod_start_q;
+      item_frame = frame_count_q;
+    end else if (data_fire) begin
+      item_kind  = OFG_RXK_DATA;
+      item_data  = data_word;
+      item_bytes = data_bytes;
+      item_last  = data_last;
+    end else begin
+      item_ok = end_ok;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_ok_q <= 1'b0;
+    end else begin
+      room_ok_q <= ({4'd0, fifo_used} + items_q) <= FIFO_ITEMS;
+    end
+  end
+
+  ofg_rx_fifo #(
+      .ITEM_W(ITEM_W)
+  ) u_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (item_valid),
+      .in_item  ({item_kind, item_data, item_bytes, item_last, item_frame, item_ok}),
+      .out_valid(rx_msg_valid),
+      .out_ready(msg_rx_ready),
+      .out_item (fifo_out),
+      .used     (fifo_used),
+      .ram_used (fifo_ram_used),
+      .empty    (fifo_empty)
+  );
+
+  assign {rx_msg_kind, rx_msg_data, rx_msg_bytes, rx_msg_last, rx_msg_frame, rx_msg_ok} = fifo_out;
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+  reg [OFG_RX_EV_W-1:0] event_q;
+  reg [OFG_RX_EV_W-1:0] event_d;
+
+  always @* begin
+    event_d                     = {OFG_RX_EV_W{1'b0}};
+    event_d[OFG_RX_EV_FRAME]    = end_fire;
+    event_d[OFG_RX_EV_BAD_FCS]  = end_fire & end_status[0] & ~fcs_ok;
+    event_d[OFG_RX_EV_ERROR]    = end_fire & end_status[1];
+    event_d[OFG_RX_EV_LENGTH]   = end_fire & end_status[2];
+    event_d[OFG_RX_EV_HEADER]   = (end_fire & end_status[3]) | (decide & header_bad);
+    event_d[OFG_RX_EV_FILTER]   = decide & ~header_bad & filter_bad;
+    event_d[OFG_RX_EV_ADMIT]    = decide & ~header_bad & ~filter_bad & ~room_ok_q;
+    event_d[OFG_RX_EV_DATAGRAM] = admit;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_q <= {OFG_RX_EV_W{1'b0}};
+    end else begin
+      event_q <= event_d;
+    end
+  end
+
+  assign rx_csr_event = event_q;
+  assign rx_busy      = busy_q | start_now;
+
+endmodule

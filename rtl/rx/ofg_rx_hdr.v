@@ -1,0 +1,289 @@
+// ============================================================================
+// ofg_rx_hdr.v
+// VLAN, IPv4 and UDP header check and filter
+// ============================================================================
+
+module ofg_rx_hdr (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         frame_start,
+    input  wire         busy,
+    input  wire         preamble_ok,
+    input  wire [  7:0] half_index,
+    input  wire [ 47:0] word,
+    input  wire [63:32] word_prev,
+    input  wire [  5:0] term_lanes,
+    input  wire         room_ok,
+    input  wire [ 15:0] cfg_udp_port,
+    input  wire         cfg_vlan_untagged,
+    input  wire         cfg_vlan_tagged,
+    input  wire         cfg_vlan_match,
+    input  wire [ 11:0] cfg_vlan_id,
+    input  wire [  7:0] cfg_group_en,
+    input  wire [255:0] cfg_group_addr,
+    output wire         decide,
+    output wire         admit,
+    output wire         header_bad,
+    output wire         filter_bad,
+    output wire         split_high,
+    output reg          decided_q,
+    output reg          tagged_q,
+    output reg  [ 15:0] ip_length_q,
+    output reg  [ 15:0] payload_q,
+    output reg  [ 13:0] items_q
+);
+
+  `include "ofg_params.vh"
+  `include "ofg_regs.vh"
+
+  // --------------------------------------------------------------------------
+  // Half-word stream
+  // --------------------------------------------------------------------------
+  // Every header field after the destination MAC starts at a frame offset of
+  // 2 mod 4 for both start lanes, so each input word completes exactly two
+  // 32-bit halves: lanes 6..1 (low half) and lanes 2..5 (high half). Half n
+  // holds frame bytes 4n+2 .. 4n+5, and the input word with half_index h
+  // completes halves h-3 (low) and h-2 (high).
+  localparam [15:0] TPID_VLAN = 16'h8100;
+  localparam [15:0] ETHERTYPE_IPV4 = 16'h0800;
+  localparam [3:0] IP_VERSION = 4'd4;
+  localparam [3:0] IP_IHL_MIN = 4'd5;
+  localparam [7:0] IP_PROTO_UDP = 8'd17;
+  localparam [15:0] IP_FRAGMENT_MASK = 16'h3FFF;
+  localparam integer HALF_TPID = 2;
+  localparam integer HALF_IP = 3;
+
+  wire [31:0] half_lo = {word[15:0], word_prev[63:48]};
+  wire [31:0] half_hi = word[47:16];
+
+  function [15:0] be16;
+    input [15:0] bytes;
+    be16 = {bytes[7:0], bytes[15:8]};
+  endfunction
+
+  function [31:0] be32;
+    input [31:0] bytes;
+    be32 = {bytes[7:0], bytes[15:8], bytes[23:16], bytes[31:24]};
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Fixed header captures
+  // --------------------------------------------------------------------------
+  // Halves 2..6 hold the tag, EtherType and the first 12 IPv4 bytes for both
+  // tagged and untagged frames.
+  reg     [31:0] cap_q      [2:6];
+  reg     [ 6:2] cap_seen_q;
+  wire    [ 6:2] cap_lo;
+  wire    [ 6:2] cap_hi;
+  integer        n;
+
+  genvar gh;
+  generate
+    for (gh = 2; gh <= 6; gh = gh + 1) begin : g_cap
+      assign cap_lo[gh] = half_index == gh + 3;
+      assign cap_hi[gh] = half_index == gh + 2;
+
+      always @(posedge clk) begin
+        if (cap_lo[gh]) cap_q[gh] <= half_lo;
+        else if (cap_hi[gh]) cap_q[gh] <= half_hi;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_seen_q <= 5'd0;
+    end else if (frame_start) begin
+      cap_seen_q <= 5'd0;
+    end else if (busy) begin
+      cap_seen_q <= cap_seen_q | cap_lo | cap_hi;
+    end
+  end
+
+  wire vlan_tag = cap_seen_q[HALF_TPID] & (be16(cap_q[2][31:16]) == TPID_VLAN);
+  wire [7:0] ip_first = vlan_tag ? cap_q[4][7:0] : cap_q[3][7:0];
+  wire [15:0] ip_length = be16(vlan_tag ? cap_q[4][31:16] : cap_q[3][31:16]);
+  wire [15:0] ip_fragment = be16(vlan_tag ? cap_q[5][31:16] : cap_q[4][31:16]);
+  wire [7:0] ip_proto = vlan_tag ? cap_q[6][15:8] : cap_q[5][15:8];
+  wire [15:0] ethertype = vlan_tag ? be16(cap_q[3][31:16]) : be16(cap_q[2][31:16]);
+  wire [11:0] vlan_id = {cap_q[3][3:0], cap_q[3][15:8]};
+  wire [3:0] ihl_untagged = cap_q[3][3:0];
+  wire [3:0] ihl_tagged = cap_q[4][3:0];
+  wire [3:0] ihl = ip_first[3:0];
+
+  // --------------------------------------------------------------------------
+  // Registered field checks
+  // --------------------------------------------------------------------------
+  reg fixed_bad_q;
+  reg vlan_bad_q;
+  reg length_bad_q;
+  reg [15:0] udp_length_q;
+  reg [7:0] target_high_q;
+  reg [7:0] target_low_q;
+  reg target_ok_q;
+
+  wire [16:0] header_bytes = {11'd0, ihl, 2'b00};
+  wire [16:0] udp_length = {1'b0, ip_length} - header_bytes;
+  // The low bits are the remainder of the divide by 8.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [16:0] item_bytes = {1'b0, ip_length} + 17'd15 - header_bytes;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire vlan_pass = vlan_tag ? (cfg_vlan_tagged & (~cfg_vlan_match | (vlan_id == cfg_vlan_id)))
+                          : cfg_vlan_untagged;
+
+  always @(posedge clk) begin
+    fixed_bad_q  <= (ethertype != ETHERTYPE_IPV4) | (ip_first[7:4] != IP_VERSION) |
+                    (ihl < IP_IHL_MIN) | ((ip_fragment & IP_FRAGMENT_MASK) != 16'd0) |
+                    (ip_proto != IP_PROTO_UDP);
+    vlan_bad_q <= ~vlan_pass;
+    length_bad_q <= udp_length[16] | (udp_length[15:0] < 16'd8);
+    udp_length_q <= udp_length[15:0];
+    payload_q <= udp_length[15:0] - 16'd8;
+    items_q <= item_bytes[16:3];
+    ip_length_q <= ip_length;
+    tagged_q <= vlan_tag;
+  end
+
+  // The decision word is half u+1 (UDP length), u = 3 + tag + IHL. It is
+  // completed as the high half when half_index = u + 3.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_ok_q <= 1'b0;
+    end else begin
+      target_ok_q <= (vlan_tag ? cap_seen_q[HALF_IP+1] : cap_seen_q[HALF_IP]) & ~frame_start;
+    end
+  end
+
+  always @(posedge clk) begin
+    target_high_q <= vlan_tag ? 8'd7 + {4'd0, ihl_tagged} : 8'd6 + {4'd0, ihl_untagged};
+    target_low_q  <= vlan_tag ? 8'd8 + {4'd0, ihl_tagged} : 8'd7 + {4'd0, ihl_untagged};
+  end
+
+  // --------------------------------------------------------------------------
+  // Header checksum
+  // --------------------------------------------------------------------------
+  // The sum is kept modulo 2^16-1 in carry-save form with end-around carries,
+  // two accumulators for the two possible header starts. Byte order does not
+  // matter for a one's complement sum, so halves are added as they arrive.
+  reg [15:0] sum_u_q, carry_u_q, sum_t_q, carry_t_q;
+  reg [7:0] end_u, end_t;
+
+  wire [7:0] index_lo = half_index - 8'd3;
+  wire [7:0] index_hi = half_index - 8'd2;
+
+  always @* begin
+    end_u = cap_seen_q[HALF_IP] ? 8'd3 + {4'd0, ihl_untagged} : 8'd8;
+    end_t = cap_seen_q[HALF_IP+1] ? 8'd4 + {4'd0, ihl_tagged} : 8'd9;
+  end
+
+  wire use_u_lo = busy & (half_index >= 8'd6) & (index_lo < end_u);
+  wire use_u_hi = busy & (half_index >= 8'd5) & (index_hi < end_u);
+  wire use_t_lo = busy & (half_index >= 8'd7) & (index_lo < end_t);
+  wire use_t_hi = busy & (half_index >= 8'd6) & (index_hi < end_t);
+
+  function [31:0] csa_wrap;
+    input [15:0] a;
+    input [15:0] b;
+    input [15:0] c;
+    reg [15:0] carry;
+    begin
+      carry    = (a & b) | (a & c) | (b & c);
+      csa_wrap = {a ^ b ^ c, carry[14:0], carry[15]};
+    end
+  endfunction
+
+  function [31:0] sum_step;
+    input [15:0] sum;
+    input [15:0] carry;
+    input [31:0] lo;
+    input [31:0] hi;
+    reg [31:0] s1, s2, s3;
+    begin
+      s1 = csa_wrap(sum, carry, lo[15:0]);
+      s2 = csa_wrap(lo[31:16], hi[15:0], hi[31:16]);
+      s3 = csa_wrap(s1[31:16], s1[15:0], s2[31:16]);
+      sum_step = csa_wrap(s3[31:16], s3[15:0], s2[15:0]);
+    end
+  endfunction
+
+  function sum_ok;
+    input [15:0] sum;
+    input [15:0] carry;
+    sum_ok = ((sum ^ carry) == 16'hFFFF) | ((sum | carry) == 16'h0000) | ((sum & carry) == 16'hFFFF);
+  endfunction
+
+  wire [31:0] step_u = sum_step(
+      sum_u_q, carry_u_q, use_u_lo ? half_lo : 32'd0, use_u_hi ? half_hi : 32'd0
+  );
+  wire [31:0] step_t = sum_step(
+      sum_t_q, carry_t_q, use_t_lo ? half_lo : 32'd0, use_t_hi ? half_hi : 32'd0
+  );
+
+  always @(posedge clk) begin
+    if (frame_start) begin
+      sum_u_q   <= 16'd0;
+      carry_u_q <= 16'd0;
+      sum_t_q   <= 16'd0;
+      carry_t_q <= 16'd0;
+    end else begin
+      {sum_u_q, carry_u_q} <= step_u;
+      {sum_t_q, carry_t_q} <= step_t;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Destination group
+  // --------------------------------------------------------------------------
+  reg         group_ok_q;
+  reg  [ 7:0] group_hit;
+  wire        dest_lo = busy & (half_index == (vlan_tag ? 8'd11 : 8'd10));
+  wire        dest_hi = busy & (half_index == (vlan_tag ? 8'd10 : 8'd9));
+  wire [31:0] dest = be32(dest_lo ? half_lo : half_hi);
+
+  always @* begin
+    for (n = 0; n < OFG_GROUP_ADDRS; n = n + 1) begin
+      group_hit[n] = cfg_group_en[n] & (cfg_group_addr[32*n+:32] == dest);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_ok_q <= 1'b0;
+    end else if (frame_start) begin
+      group_ok_q <= 1'b0;
+    end else if (dest_lo | dest_hi) begin
+      group_ok_q <= |group_hit;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Decision
+  // --------------------------------------------------------------------------
+  // Taken in the word that completes the UDP length. The first payload item
+  // is complete one word later, so the START item is decided here without a
+  // register stage.
+  wire at_hi = target_ok_q & (half_index == target_high_q);
+  wire at_lo = target_ok_q & (half_index == target_low_q);
+  wire [31:0] udp_word = at_hi ? word[31:0] : word_prev[63:32];
+  wire cut = at_hi ? |term_lanes[5:0] : |term_lanes[1:0];
+  wire sum_good = tagged_q ? sum_ok(sum_t_q, carry_t_q) : sum_ok(sum_u_q, carry_u_q);
+
+  assign decide = busy & preamble_ok & ~decided_q & (at_hi | at_lo) & ~cut;
+  assign header_bad = fixed_bad_q | length_bad_q | ~sum_good | (be16(
+      udp_word[31:16]
+  ) != udp_length_q);
+  assign filter_bad = vlan_bad_q | ~group_ok_q | (be16(udp_word[15:0]) != cfg_udp_port);
+  assign split_high = at_hi;
+  assign admit = decide & ~header_bad & ~filter_bad & room_ok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decided_q <= 1'b0;
+    end else if (frame_start) begin
+      decided_q <= 1'b0;
+    end else if (decide) begin
+      decided_q <= 1'b1;
+    end
+  end
+
+endmodule
