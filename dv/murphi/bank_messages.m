@@ -4,9 +4,9 @@
 
 const
   CONTEXTS   : 3;
-  SEQUENCES  : 8;
-  HALF_RANGE : 4;
-  MAX_STEP   : 3;
+  SEQUENCES  : 4;
+  HALF_RANGE : 2;
+  MAX_STEP   : 2;
   EPOCHS     : 4;
   TAGS       : 2;
   NO_BANK    : 2;

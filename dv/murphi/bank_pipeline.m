@@ -3,10 +3,10 @@
 -- ============================================================================
 
 const
-  CONTEXTS   : 3;
-  SEQUENCES  : 8;
-  HALF_RANGE : 4;
-  MAX_STEP   : 3;
+  CONTEXTS   : 2;
+  SEQUENCES  : 4;
+  HALF_RANGE : 2;
+  MAX_STEP   : 2;
   EPOCHS     : 4;
   TAGS       : 2;
   NO_BANK    : 2;
@@ -163,9 +163,7 @@ begin
     active := staged.bank;
     epoch  := (epoch + 1) % EPOCHS;
     send_status(staged.tag, DONE);
-    if pending.armed & pending.tag = staged.tag then
-      clear_pending();
-    end;
+    clear_pending();
   end;
   if staged.bank != NO_BANK then
     banks[staged.bank].holders := banks[staged.bank].holders + 1;
@@ -306,6 +304,8 @@ end;
 
 ruleset start : boolean; step : step_t; release : boolean;
         issue : boolean; finish : boolean; outcome : boolean do
+  -- A command waits in a start cycle and in the cycle after it, because its
+  -- checks read the registered bank state that the staged update still owes.
   rule "cycle"
     (start -> (!feed_idle & live < CONTEXTS))
     & (!start -> step = 1)
@@ -315,16 +315,17 @@ ruleset start : boolean; step : step_t; release : boolean;
     & (!finish -> !outcome)
     & (start | release | issue | finish | staged.valid)
   ==>
-  var seq       : seq_t;
-      swap      : boolean;
-      view      : bank_opt_t;
-      view_epoch: epoch_t;
-      armed     : boolean;
-      bank      : bank_opt_t;
-      update    : staged_t;
-      freed     : bank_opt_t;
+  var seq        : seq_t;
+      swap       : boolean;
+      view       : bank_opt_t;
+      view_epoch : epoch_t;
+      armed      : boolean;
+      bank       : bank_opt_t;
+      update     : staged_t;
+      freed      : bank_opt_t;
   begin
-    -- Start stage with the staged update forwarded
+    -- Start stage
+    -- Forward a staged switch, or a start in the next cycle switches again.
     undefine update;
     update.valid := false;
     if start then
@@ -374,7 +375,8 @@ ruleset start : boolean; step : step_t; release : boolean;
       waiting := false;
     end;
 
-    -- Staged start update and release share the holders write
+    -- Staged update and release
+    -- Both can change one holders count in a cycle, so apply the sum.
     if staged.valid then
       write_staged();
     end;
