@@ -388,6 +388,14 @@ den is subtracted and one token is added. At σ tokens the fraction is held at
 zero. ``reg_set`` keeps the token count, limited to the new σ, and clears the
 fraction, so it never refills or overdraws the bucket.
 
+Within one cycle the refill is judged on the token count at the start of the
+cycle, and a token taken at a handshake is subtracted after the refill, with
+the count floored at zero. ``reg_set`` takes effect in the second cycle after
+its command is dispatched. There it sets the count to the smaller of the new σ
+and the count left after that cycle's take, clears the fraction and adds no
+token in that cycle. A trigger admitted in or before that cycle counts as
+presented before the ``reg_set``.
+
 7.2 Admission
 -------------
 
@@ -399,14 +407,19 @@ once. A decision is admitted as a trigger when all of these hold:
   flags ABORT, UNKNOWN, NO_MODEL or CANARY,
 * the slot's group regulator and the global regulator each hold a token,
 * the engine is not halted,
-* the output stage holds no trigger,
+* the output stage holds no trigger, or its trigger completes its handshake
+  in this cycle,
 * the outstanding-trigger table (64 entries) has a free entry.
 
 A decision that is not admitted is suppressed and counted once, under the
 first failing reason of the list: halted, disabled or unmapped, no group
 token, no global token, output busy, table full. The two tokens are taken at
-the AXI4-Stream handshake of the trigger record. The token count never goes
-below zero. A trigger has left once ``m_axis_tvalid`` is asserted with it.
+the AXI4-Stream handshake of the trigger record. When the trigger in the
+output stage draws on the same regulator as the decision, its token counts as
+already spent. The token count never goes below zero. A trigger has left once
+``m_axis_tvalid`` is asserted with it. The trigger counter (counter 16) counts
+at the handshake, and the cancel counter (counter 23) at the cancel's
+handshake.
 
 7.3 Records
 -----------
@@ -463,7 +476,8 @@ When a frame's status is known and every message of the frame has retired,
 each trigger of the frame that has left gets a confirm if the frame is good or
 a cancel if it is bad. A frame's status is delivered in message order after
 its last message, also when the FCS arrives long after that message was
-decided. Every trigger gets exactly one confirm or cancel.
+decided. Confirm and cancel records leave in trigger order, and every trigger
+gets exactly one confirm or cancel.
 
 7.5 Halt
 --------
@@ -471,8 +485,9 @@ decided. Every trigger gets exactly one confirm or cancel.
 ``eng_halt`` acts at its doorbell write. From the next cycle no decision is
 admitted. A trigger already presented on the stream completes its handshake
 and then gets a cancel. Every trigger that has left without its confirm or
-cancel gets a cancel, and nothing more is sent for it. Tokens are not
-refunded. ``eng_resume`` reopens admission.
+cancel gets a cancel, and nothing more is sent for it. A trigger whose confirm
+is already queued keeps its confirm. Tokens are not refunded. ``eng_resume``
+reopens admission.
 
 8. Registers
 ============
@@ -582,7 +597,10 @@ a read of it returns 0 and a write has no effect.
 --------------
 
 The counters count the events in the table. Counters 24 to 31 are reserved and
-read 0. The interrupt registers reserve bits 31:2 for later causes.
+read 0. The interrupt registers reserve bits 31:2 for later causes. IRQ_STATUS
+bit 1 and CREDIT bit 8 are one sticky flag, and writing 1 to either clears it.
+A refusal in the same cycle as the clear wins. ``irq`` is registered and
+follows its cause by one cycle.
 
 .. list-table::
    :header-rows: 1
@@ -654,8 +672,8 @@ The descriptor fields are given in the table. Unused fields should be 0.
      - Bits
      - Field
    * - DESC0
-     - 3:0
-     - opcode
+     - 7:0
+     - opcode (1 to 9, any other value is answered BAD_OPCODE)
    * - DESC0
      - 15:8
      - tag, returned in the status word
@@ -720,8 +738,9 @@ The opcodes are listed in the table.
 ---------------
 
 A status word has bit 31 set, the opcode in bits 27:24, the tag in bits 23:16,
-the result code in bits 15:8 and a detail byte in bits 7:0. The codes are
-listed in the table.
+the result code in bits 15:8 and a detail byte in bits 7:0. The detail byte is
+the way for ``inst_map``, the regulator index for ``reg_set`` and the opcode
+byte for BAD_OPCODE, and 0 otherwise. The codes are listed in the table.
 
 .. list-table::
    :header-rows: 1
@@ -890,10 +909,10 @@ beyond the type's entry count must be 0. The entry is a 32-bit word.
 
 Directory entry (f, b) at 0xC80 + 2 (64 f + b) gives the first row (bits 4:0)
 and the row count (bits 10:5) of feature f's nodes in lane bank b. Row r of
-lane bank b is at 0x2C80 + 32 (32 b + r) and holds eight 23-bit node records,
-record i in bits 23 i + 22 to 23 i of the row's first 23 bytes. A record holds
-the threshold (bits 15:0, signed) and the group position (bits 22:16). A record
-with heap index 0 is empty. Lane bank b belongs to group b / 4. Records in a
+lane bank b is at 0x2C80 + 32 (32 b + r) and holds eight node records of 32
+bits, record i in bytes 4 i to 4 i + 3, compared by lane i. A record holds the
+threshold (bits 15:0, signed) and the group position (bits 22:16), and bits
+31:23 must be 0. A record with heap index 0 is empty. Lane bank b belongs to group b / 4. Records in a
 row that no directory entry covers are ignored.
 
 10.7 Leaves
@@ -939,8 +958,8 @@ first in the table.
        bank never overlap, reserved bits 0
    * - 0x18
      - Node coverage: every node position of the shape present exactly once
-       in the covered rows of its group, and no covered record empty or out
-       of shape
+       in the covered rows of its group, and bits 31:23 of every record in a
+       covered row 0
    * - 0x19
      - Leaves: in every tree the value minus its distance to the minimum is
        one constant, the value plus its distance to the maximum is one
@@ -980,11 +999,14 @@ in the table.
    * - ``mdl_commit``
      - Bank not clean (NOT_CLEAN), canary not passed and force 0
        (NO_CANARY), bank already active (ACTIVE)
-     - Arms the switch. A commit that is already armed is replaced and
-       answers SUPERSEDED. The status is written at the switch.
+     - Arms the switch. A switch that is already armed is replaced and
+       answers SUPERSEDED. A refused commit leaves the armed switch in
+       place. The status is written at the switch.
    * - ``mdl_rollback``
-     - No intact previous bank (NO_PREVIOUS), or a commit armed (BUSY)
-     - Switches back at the next message and writes its status then
+     - No intact previous bank (NO_PREVIOUS)
+     - Arms a switch back to the previous bank at the next message, like a
+       commit with ``next``. It replaces an armed switch, which answers
+       SUPERSEDED. The status is written at the switch.
    * - ``mdl_canary``
      - Always (UNSUPPORTED) in this build
      -
@@ -992,8 +1014,35 @@ in the table.
 An armed commit switches at the first message whose sequence s satisfies
 (s - target) mod 2^32 < 2^31, or at the next message when ``next`` is set.
 That message and every later one use the new bank, and the epoch increments
-by one at the switch. A message uses exactly one bank and one epoch, chosen at
-its type byte. Every accepted model command writes one status word.
+by one at the switch. At the switch the bank that was active becomes the
+previous bank. A message uses exactly one bank and one epoch, chosen at its
+type byte. Every accepted model command writes exactly one status word: at the
+end of a load, at the switch, when it is superseded, or at once when it is
+refused.
+
+A load runs until its status is written, and model commands behind it wait in
+the queue. Nothing waits behind an armed switch. A load is refused while a
+switch is armed, so a stopped feed can never hold the queue. A load also
+clears the bank's previous-bank mark at its start, whatever its outcome, so a
+rollback to that bank is refused from then on. A model command is taken only
+in a cycle without a message start, and it sees the bank state left by every
+earlier message start.
+
+11.3 Protocol check
+-------------------
+
+The bank protocol was model-checked in Murphi with two models under
+``dv/murphi`` (``make model``). The message model covers commands, load ends,
+message starts and releases with three contexts. The pipeline model covers the
+same cycle by cycle with two contexts. Both use a 2-bit sequence, so a target
+skipped by a gap and a target across the wrap are covered, and an epoch
+modulo 4. They check that a bank under load is never active, held or armed,
+that every live message's bank is clean, that bank holder counts are exact,
+that epochs never decrease in message order, that every accepted command gets
+exactly one status, and that the command queue can always drain. They leave
+out the 16-entry queue and other units' commands, the load's own checks and
+AXI traffic, the canary, halt and reset. The failing rule drafts found on the
+way are the directed commit tests of the verification plan.
 
 12. Requests that meet
 ======================

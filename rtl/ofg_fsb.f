@@ -1,4 +1,3 @@
-rtl/common/ofg_ram_1r1w.v
 rtl/fsb/ofg_fsb_dir.v
 rtl/fsb/ofg_fsb_queue.v
 rtl/fsb/ofg_fsb_ctx.v

@@ -1,2 +1,3 @@
+-f rtl/ofg_common.f
 -f rtl/ofg_ist.f
 rtl/checkers/ofg_ist_chk.sv

@@ -1,4 +1,3 @@
-rtl/common/ofg_ram_1r1w.v
 rtl/msg/ofg_msg_tables.v
 rtl/msg/ofg_msg_field.v
 rtl/msg/ofg_msg_frame.v

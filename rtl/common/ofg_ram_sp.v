@@ -12,22 +12,22 @@ module ofg_ram_sp #(
     input  wire              en,
     input  wire              we,
     input  wire [ADDR_W-1:0] addr,
-    input  wire [WIDTH-1:0]  wdata,
-    output wire [WIDTH-1:0]  rdata
+    input  wire [ WIDTH-1:0] wdata,
+    output wire [ WIDTH-1:0] rdata
 );
 
 `ifdef OFG_SYN_MACROS
   ofg_ram_sp_macro #(
-      .WIDTH  (WIDTH),
-      .DEPTH  (DEPTH),
-      .ADDR_W (ADDR_W)
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W)
   ) u_macro (
-      .clk   (clk),
-      .en    (en),
-      .we    (we),
-      .addr  (addr),
-      .wdata (wdata),
-      .rdata (rdata)
+      .clk  (clk),
+      .en   (en),
+      .we   (we),
+      .addr (addr),
+      .wdata(wdata),
+      .rdata(rdata)
   );
 `else
   reg [WIDTH-1:0] mem   [0:DEPTH-1];

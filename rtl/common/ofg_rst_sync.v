@@ -11,7 +11,11 @@ module ofg_rst_sync #(
     output wire rst_out_n
 );
 
+  // The last stage is the asynchronous reset of the whole block and is also
+  // shifted synchronously, which is the purpose of this cell.
+  /* verilator lint_off SYNCASYNCNET */
   reg [STAGES-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_in_n) begin
     if (!rst_in_n) begin

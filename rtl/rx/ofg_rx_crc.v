@@ -68,6 +68,7 @@ module ofg_rx_crc (
     input integer unused;
     integer m;
     begin
+      residue_table = {9 * 32{1'b0}};
       for (m = 0; m < 9; m = m + 1) begin
         residue_table[m*32+:32] = crc_serial(CRC_RESIDUE, 64'd0, 8 * m);
       end

@@ -1,0 +1,163 @@
+====================================
+offing-gbdt Design Review Findings
+====================================
+
+1. Method
+=========
+
+The architecture was reviewed before design work by reviewers who had no part
+in it and read only the requirements and the plan. They worked concrete cases
+through the plan, recomputed its budgets, and reported faults they could show
+with a failing case. A second reading of the plan added the cases of section 3.
+Each row names the test or run that covers it, or says plainly that it is not
+yet covered.
+
+2. Architecture review
+======================
+
+The findings of the architecture review are listed in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A frame-end marker that travels with the features reaches the trigger
+       unit before the decision of the frame's last message, so that trigger
+       gets no confirm or cancel, or the next frame's status.
+     - High
+     - The frame status travels as its own event on the in-order retire
+       stream, behind the frame's last message (see also 3.1).
+     - Not yet covered
+   * - 2
+     - Triggers and confirm records shared one FIFO. After a frame with 40
+       triggers the next trigger waited behind 40 confirms, and queued
+       triggers left back to back, breaking σ + ρt at the port.
+     - High
+     - One trigger in the output stage with strict priority, tokens taken at
+       the stream handshake, a 64-entry outstanding-trigger table.
+     - Not yet covered
+   * - 3
+     - ``eng_halt`` while a trigger was presented with ``tready`` low could
+       not withdraw it, and a confirm could follow a trigger that halt had
+       discarded.
+     - High
+     - A trigger has left once ``tvalid`` is asserted. Halt lets the handshake
+       complete and cancels it. Halt wins over a frame end in one cycle.
+     - Not yet covered
+   * - 4
+     - With 15 unread status words an accepted commit had no status slot at
+       its switch, and ``eng_halt`` was refused because the queue was full.
+     - High
+     - A doorbell needs a credit counting queued, running and unread
+       commands. ``eng_halt`` and ``eng_resume`` are never refused.
+     - Not yet covered
+   * - 5
+     - One feature landed per cycle. Eight one-byte fields in the last word,
+       or six derived features behind a late key, missed the latency targets,
+       and nine features per message halved the message rate.
+     - High
+     - Four landings per cycle and 64 lane banks with their own memory, queue,
+       row address and feature bus.
+     - Not yet covered
+   * - 6
+     - A tree resolved only when all its nodes were evaluated, so a late
+       feature off the decided path delayed every decision.
+     - High
+     - Resolution when every node whose left subtree holds the leftmost alive
+       leaf has been evaluated, with an evaluated vector per group.
+     - Not yet covered
+   * - 7
+     - Single-entry buckets without relocation failed about 245 of 4,096
+       inserts.
+     - High
+     - Two ways of 1,024 buckets of four entries, insert into the emptier
+       bucket, eight compares per lookup.
+     - Not yet covered
+   * - 8
+     - Up to 32 exits per cycle made the bound update a 33-operand sum in one
+       cycle, and exits of several contexts could meet.
+     - Medium
+     - Group deltas added in the leaf read cycle, then a two-cycle carry-save
+       pipeline serving two contexts per cycle.
+     - Not yet covered
+   * - 9
+     - The message interval was given as 4.24 cycles. A 34-byte message takes
+       4.25 cycles back to back and 4.58 on average over a 1,500-byte
+       datagram.
+     - Medium
+     - Figures corrected. The evaluator still finishes a message every 4
+       cycles.
+     - Not yet covered
+   * - 10
+     - After one stall at line rate the payload FIFO stayed non-empty for the
+       rest of the datagram and added its full latency to every later
+       feature.
+     - Medium
+     - The FIFO adds at most one cycle when it is not empty.
+     - Not yet covered
+
+3. Second reading
+=================
+
+The cases of the second reading are listed in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - 3.1
+     - A frame's last message completes before its FCS arrives (a long tail
+       after the last field, or a zero prefix with a tail). Its trigger never
+       gets a confirm or cancel and its table entry is never freed.
+     - High
+     - The frame status is an in-order event of its own, delivered after
+       every message allocated before it has retired.
+     - Not yet covered
+   * - 3.2
+     - An image that lacks one node record passes the checks. A message whose
+       path needs that node never resolves, all contexts fill, and only reset
+       recovers.
+     - High
+     - The loader refuses an image unless every node position of the shape is
+       present exactly once in rows that the directory covers.
+     - Not yet covered
+   * - 3.3
+     - With early decision, a message could trigger and then be aborted,
+       giving it two decisions.
+     - High
+     - Early decision is not built in this build, so every decision is taken
+       on the full score after the message has ended or aborted.
+     - Not yet covered
+   * - 3.4
+     - Legal profiles exist that need more than four rows per lane bank or
+       more than 16 landings per message, so line rate cannot be held for
+       every legal profile.
+     - Medium
+     - No fix in this build. The throughput target is stated and tested for
+       128 trees of depth 4 with 16 landed features, and the limit is listed
+       as a known issue.
+     - Not yet covered
+   * - 3.5
+     - Lowering σ while a trigger waits for ``tready`` underflowed the token
+       count and reopened the group.
+     - High
+     - The token count is floored at zero when a token is taken.
+     - Not yet covered
+   * - 3.6
+     - An armed commit whose target is never reached blocked every later
+       model command.
+     - High
+     - A later ``mdl_commit`` replaces the armed one, which answers
+       SUPERSEDED. ``mdl_load`` is refused while a commit is armed.
+     - Not yet covered

@@ -1,0 +1,28 @@
+// ============================================================================
+// fakeram7_256x32.v
+// Simulation model of the ASAP7 fakeram7_256x32 macro
+// ============================================================================
+
+module fakeram7_256x32 (
+    input  wire [31:0] wd_in,
+    input  wire [ 7:0] addr_in,
+    input  wire        we_in,
+    input  wire        ce_in,
+    input  wire        clk,
+    output reg  [31:0] rd_out
+);
+
+  reg [31:0] mem[0:255];
+
+  // The output is taken to hold until the next read, write cycles included.
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,704 @@
+// ============================================================================
+// ofg_mdl_loader.v
+// Profile image parser, table writes and load checks
+// ============================================================================
+
+module ofg_mdl_loader (
+    input wire clk,
+    input wire rst_n,
+
+    // control
+    input  wire        start,
+    input  wire        bank,
+    input  wire [31:0] crc_expected,
+    input  wire        reader_busy,
+    input  wire [ 1:0] reader_error,
+    output reg         done,
+    output reg  [ 7:0] result,
+
+    // image beats
+    input  wire         beat_valid,
+    output wire         beat_ready,
+    input  wire [127:0] beat_data,
+
+    // profile write bus
+    output wire         pw_valid,
+    output wire [  2:0] pw_table,
+    output wire         pw_bank,
+    output wire [ 11:0] pw_addr,
+    output wire [127:0] pw_data,
+    input  wire         msg_pw_ready,
+    input  wire         ist_pw_ready,
+    input  wire         fsb_pw_ready,
+    input  wire         cmp_pw_ready,
+    input  wire         acc_pw_ready,
+
+    // bank settings found in the image
+    output reg [ 1:0] hdr_shape,
+    output reg        hdr_early,
+    output reg [23:0] hdr_buy,
+    output reg [23:0] hdr_sell,
+    output reg [ 3:0] hdr_ewma_k,
+    output reg [23:0] leaf_lsum,
+    output reg [23:0] leaf_usum
+);
+
+  `include "ofg_params.vh"
+  `include "ofg_image.vh"
+  `include "ofg_regs.vh"
+
+  localparam [12:0] BEAT_TYPES = 13'd4;
+  localparam [12:0] BEAT_RESERVED = 13'd6;
+  localparam [12:0] BEAT_QUANT = 13'd8;
+  localparam [12:0] BEAT_TEMPLATE = 13'd72;
+  localparam [12:0] BEAT_DIRECTORY = 13'd200;
+  localparam [12:0] BEAT_NODES = 13'd712;
+  localparam [12:0] BEAT_LEAVES = 13'd4808;
+  localparam [12:0] BEAT_END = 13'd5832;
+
+  // error flags, lowest index reported first
+  localparam integer ERR_SLVERR = 0;
+  localparam integer ERR_DECERR = 1;
+  localparam integer ERR_CRC = 2;
+  localparam integer ERR_HEADER = 3;
+  localparam integer ERR_THRESHOLD = 4;
+  localparam integer ERR_TYPES = 5;
+  localparam integer ERR_TEMPLATE = 6;
+  localparam integer ERR_QUANT = 7;
+  localparam integer ERR_DIRECTORY = 8;
+  localparam integer ERR_COVERAGE = 9;
+  localparam integer ERR_LEAVES = 10;
+  localparam integer ERR_DELIVERY = 11;
+  localparam integer ERRORS = 12;
+
+  localparam [31:0] CRC_POLY = 32'hEDB8_8320;
+
+  // ==========================================================================
+  // CRC-32 masks
+  // ==========================================================================
+  // Output bit j of one 128-bit update is the parity of {data, state} under
+  // mask j, so every bit becomes a balanced XOR tree.
+  function automatic [159:0] crc_mask;
+    input [4:0] out_bit;
+    reg     [159:0] term      [0:31];
+    reg     [159:0] feedback;
+    integer         step;
+    integer         bit_index;
+    begin
+      for (bit_index = 0; bit_index < 32; bit_index = bit_index + 1) begin
+        term[bit_index] = 160'd1 << bit_index;
+      end
+      for (step = 0; step < 128; step = step + 1) begin
+        feedback = term[0] ^ (160'd1 << (32 + step));
+        for (bit_index = 0; bit_index < 32; bit_index = bit_index + 1) begin
+          if (bit_index < 31) begin
+            term[bit_index] = term[bit_index+1] ^ (CRC_POLY[bit_index] ? feedback : 160'd0);
+          end else begin
+            term[bit_index] = CRC_POLY[bit_index] ? feedback : 160'd0;
+          end
+        end
+      end
+      crc_mask = term[out_bit];
+    end
+  endfunction
+
+  // ==========================================================================
+  // Beat position
+  // ==========================================================================
+  reg  [12:0] beat_q;
+  reg         active_q;
+  reg         bank_q;
+  reg  [31:0] crc_expected_q;
+
+  wire        in_types = (beat_q >= BEAT_TYPES) && (beat_q < BEAT_RESERVED);
+  wire        in_reserved = (beat_q >= BEAT_RESERVED) && (beat_q < BEAT_QUANT);
+  wire        in_quant = (beat_q >= BEAT_QUANT) && (beat_q < BEAT_TEMPLATE);
+  wire        in_template = (beat_q >= BEAT_TEMPLATE) && (beat_q < BEAT_DIRECTORY);
+  wire        in_directory = (beat_q >= BEAT_DIRECTORY) && (beat_q < BEAT_NODES);
+  wire        in_nodes = (beat_q >= BEAT_NODES) && (beat_q < BEAT_LEAVES);
+  wire        in_leaves = (beat_q >= BEAT_LEAVES) && (beat_q < BEAT_END);
+  wire        in_header = beat_q < BEAT_TYPES;
+
+  wire [12:0] offset_types = beat_q - BEAT_TYPES;
+  wire [12:0] offset_quant = beat_q - BEAT_QUANT;
+  wire [12:0] offset_template = beat_q - BEAT_TEMPLATE;
+  wire [12:0] offset_directory = beat_q - BEAT_DIRECTORY;
+  wire [12:0] offset_nodes = beat_q - BEAT_NODES;
+  wire [12:0] offset_leaves = beat_q - BEAT_LEAVES;
+
+  reg  [ 2:0] table_id;
+  reg  [11:0] table_addr;
+  reg         table_beat;
+  reg         table_ready;
+
+  always @(*) begin
+    table_beat = 1'b1;
+    table_id   = OFG_TBL_TYPE;
+    table_addr = 12'd0;
+    if (in_types) begin
+      table_id   = OFG_TBL_TYPE;
+      table_addr = offset_types[11:0];
+    end else if (in_quant) begin
+      table_id   = OFG_TBL_QUANT;
+      table_addr = offset_quant[11:0];
+    end else if (in_template) begin
+      table_id   = OFG_TBL_TEMPLATE;
+      table_addr = offset_template[11:0];
+    end else if (in_directory) begin
+      table_id   = OFG_TBL_DIRECTORY;
+      table_addr = offset_directory[11:0];
+    end else if (in_nodes) begin
+      table_id   = OFG_TBL_NODE;
+      table_addr = offset_nodes[11:0];
+    end else if (in_leaves) begin
+      table_id   = OFG_TBL_LEAF;
+      table_addr = offset_leaves[11:0];
+    end else begin
+      table_beat = 1'b0;
+    end
+
+    case (table_id)
+      OFG_TBL_TYPE, OFG_TBL_TEMPLATE: table_ready = msg_pw_ready;
+      OFG_TBL_QUANT:                  table_ready = msg_pw_ready && ist_pw_ready;
+      OFG_TBL_DIRECTORY:              table_ready = fsb_pw_ready;
+      OFG_TBL_NODE:                   table_ready = cmp_pw_ready;
+      OFG_TBL_LEAF:                   table_ready = acc_pw_ready;
+      default:                        table_ready = 1'b0;
+    endcase
+  end
+
+  wire take = active_q && beat_valid && (beat_q != BEAT_END) && (!table_beat || table_ready);
+
+  assign beat_ready = take;
+  assign pw_valid   = active_q && beat_valid && table_beat;
+  assign pw_table   = table_id;
+  assign pw_bank    = bank_q;
+  assign pw_addr    = table_addr;
+  assign pw_data    = beat_data;
+
+  // ==========================================================================
+  // CRC
+  // ==========================================================================
+  reg [31:0] crc_q;
+  reg [31:0] crc_next;
+
+  integer crc_bit;
+  always @(*) begin
+    for (crc_bit = 0; crc_bit < 32; crc_bit = crc_bit + 1) begin
+      crc_next[crc_bit] = ^({beat_data, crc_q} & crc_mask(crc_bit[4:0]));
+    end
+  end
+
+  // ==========================================================================
+  // Header
+  // ==========================================================================
+  wire [7:0] data_byte0 = beat_data[7:0];
+  wire [31:0] field_buy = beat_data[95:64];
+  wire [31:0] field_sell = beat_data[127:96];
+
+  wire buy_fits = (field_buy[31:23] == {9{field_buy[23]}});
+  wire sell_fits = (field_sell[31:23] == {9{field_sell[23]}});
+  wire header0_bad = (beat_data[31:0] != OFG_IMG_MAGIC) || (beat_data[47:32] != OFG_IMG_VERSION)
+                   || (beat_data[55:48] > 8'd3) || (beat_data[63:57] != 7'd0);
+  wire threshold_bad = !buy_fits || !sell_fits || ($signed(field_sell) >= $signed(field_buy));
+  wire header1_bad = (data_byte0 > 8'd15) || (beat_data[127:8] != 120'd0);
+  wire header_zero_bad = (beat_data != 128'd0);
+
+  // ==========================================================================
+  // Type table
+  // ==========================================================================
+  reg [15:0] type_entry_q[0:OFG_TYPES-1];
+  reg types_bad;
+  reg types_dup;
+  integer ti;
+  integer tj;
+
+  always @(*) begin
+    types_bad = 1'b0;
+    for (ti = 0; ti < 8; ti = ti + 1) begin
+      if (beat_data[16*ti+14] || (beat_data[16*ti+8+:6] > 6'd32)) begin
+        types_bad = 1'b1;
+      end
+    end
+  end
+
+  // distinct codes, checked on the stored table at the template section
+  always @(*) begin
+    types_dup = 1'b0;
+    for (ti = 0; ti < OFG_TYPES; ti = ti + 1) begin
+      for (tj = ti + 1; tj < OFG_TYPES; tj = tj + 1) begin
+        if (type_entry_q[ti][OFG_TYPE_VALID_BIT] && type_entry_q[tj][OFG_TYPE_VALID_BIT] &&
+            (type_entry_q[ti][7:0] == type_entry_q[tj][7:0])) begin
+          types_dup = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Quantizers
+  // ==========================================================================
+  wire quant_bad = (beat_data[71:70] != 2'd0) || (beat_data[127:72] != 56'd0);
+
+  // ==========================================================================
+  // Templates
+  // ==========================================================================
+  wire [3:0] tpl_type = offset_template[6:3];
+  wire [4:0] tpl_first = {offset_template[2:0], 2'b00};
+  wire tpl_fresh = (offset_template[2:0] == 3'd0);
+  wire tpl_last = (offset_template[2:0] == 3'd7);
+  wire [5:0] tpl_count = type_entry_q[tpl_type][13:8];
+
+  reg [16:0] tpl_end_q;
+  reg [3:0] tpl_roles_q;
+  reg [5:0] tpl_derived_q;
+  reg [63:0] tpl_feats_q;
+  reg [63:0] delivered_q[0:OFG_TYPES-1];
+
+  reg [16:0] tpl_end;
+  reg [3:0] tpl_roles;
+  reg [5:0] tpl_derived;
+  reg [63:0] tpl_feats;
+  reg tpl_bad;
+  reg [31:0] entry;
+  reg [1:0] entry_kind;
+  reg [5:0] entry_feat;
+  reg [16:0] entry_end;
+  reg [2:0] entry_select;
+  integer ei;
+
+  always @(*) begin
+    tpl_end     = tpl_fresh ? 17'd0 : tpl_end_q;
+    tpl_roles   = tpl_fresh ? 4'd0 : tpl_roles_q;
+    tpl_derived = tpl_fresh ? 6'd0 : tpl_derived_q;
+    tpl_feats   = tpl_fresh ? 64'd0 : tpl_feats_q;
+    tpl_bad     = 1'b0;
+    for (ei = 0; ei < 4; ei = ei + 1) begin
+      entry        = beat_data[32*ei+:32];
+      entry_kind   = entry[OFG_TPL_KIND_LSB+:2];
+      entry_feat   = entry[OFG_TPL_FEAT_LSB+:6];
+      entry_end    = {1'b0, entry[15:0]} + {14'd0, entry[OFG_TPL_WIDTH_LSB+:3]} + 17'd1;
+      entry_select = entry[2:0];
+      if ({1'b0, tpl_first} + ei[5:0] >= tpl_count) begin
+        if (entry != 32'd0) begin
+          tpl_bad = 1'b1;
+        end
+      end else begin
+        case (entry_kind)
+          OFG_TPL_FIELD: begin
+            if (entry_end < tpl_end) begin
+              tpl_bad = 1'b1;
+            end
+            tpl_end = entry_end;
+            if (entry[OFG_TPL_ROLE_LSB+:2] != OFG_ROLE_NONE) begin
+              if (tpl_roles[entry[OFG_TPL_ROLE_LSB+:2]]) begin
+                tpl_bad = 1'b1;
+              end
+              tpl_roles[entry[OFG_TPL_ROLE_LSB+:2]] = 1'b1;
+            end
+            if (entry[OFG_TPL_LAND_BIT]) begin
+              if (tpl_feats[entry_feat]) begin
+                tpl_bad = 1'b1;
+              end
+              tpl_feats[entry_feat] = 1'b1;
+            end
+          end
+          OFG_TPL_DERIVED, OFG_TPL_CONST: begin
+            if (!entry[OFG_TPL_LAND_BIT] || (entry[22:16] != 7'd0) || tpl_feats[entry_feat]) begin
+              tpl_bad = 1'b1;
+            end
+            tpl_feats[entry_feat] = 1'b1;
+            if (entry_kind == OFG_TPL_DERIVED) begin
+              if ((entry[15:3] != 13'd0) || (entry_select > 3'd5) ||
+                  tpl_derived[entry_select]) begin
+                tpl_bad = 1'b1;
+              end
+              tpl_derived[entry_select] = 1'b1;
+            end
+          end
+          default: tpl_bad = 1'b1;
+        endcase
+      end
+    end
+    if (tpl_last) begin
+      if ((tpl_derived != 6'd0) && !tpl_roles[OFG_ROLE_KEY]) begin
+        tpl_bad = 1'b1;
+      end
+      if ((tpl_derived[OFG_DRV_PRICE_DIFF] || tpl_derived[OFG_DRV_EWMA_DIFF]) &&
+          !tpl_roles[OFG_ROLE_PRICE]) begin
+        tpl_bad = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Directory
+  // ==========================================================================
+  wire    [ 5:0] dir_feature = offset_directory[8:3];
+  wire    [ 2:0] dir_block = offset_directory[2:0];
+
+  reg     [31:0] owned_q                             [0:OFG_LANE_BANKS-1];
+  reg     [63:0] drives_q;
+
+  reg     [31:0] dir_mask                            [               0:7];
+  reg            dir_bad;
+  reg     [ 7:0] dir_used;
+  reg     [15:0] dir_entry;
+  reg     [ 5:0] dir_lane_bank;
+  integer        di;
+
+  always @(*) begin
+    dir_bad = 1'b0;
+    for (di = 0; di < 8; di = di + 1) begin
+      dir_entry     = beat_data[16*di+:16];
+      dir_lane_bank = {dir_block, di[2:0]};
+      dir_used[di]  = dir_entry[10:5] != 6'd0;
+      if (dir_entry[10:5] >= 6'd32) begin
+        dir_mask[di] = 32'hFFFF_FFFF << dir_entry[4:0];
+      end else begin
+        dir_mask[di] = ((32'd1 << dir_entry[10:5]) - 32'd1) << dir_entry[4:0];
+      end
+      if ((dir_entry[15:11] != 5'd0) || ({2'b00, dir_entry[4:0]} + {1'b0, dir_entry[10:5]} > 7'd32) ||
+          ((owned_q[dir_lane_bank] & dir_mask[di]) != 32'd0)) begin
+        dir_bad = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Node rows
+  // ==========================================================================
+  wire    [  5:0] node_lane_bank = offset_nodes[11:6];
+  wire    [  4:0] node_row = offset_nodes[5:1];
+  wire            node_half = offset_nodes[0];
+  wire    [  3:0] node_group = node_lane_bank[5:2];
+  wire            node_covered = owned_q[node_lane_bank][node_row];
+  wire    [  6:0] heap_mask = (7'd1 << (3'd4 + {1'b0, hdr_shape})) - 7'd1;
+
+  reg     [127:0] row_low_q;
+  reg     [127:0] seen_q                                                  [0:OFG_GROUPS-1];
+
+  wire [255:0] node_row_bits = {beat_data, row_low_q};
+
+  reg     [127:0] row_hits;
+  reg             node_bad;
+  reg     [  6:0] record_pos                                              [           0:7];
+  reg     [  7:0] record_used;
+  integer         ni;
+  integer         nj;
+
+  always @(*) begin
+    row_hits = 128'd0;
+    node_bad = 1'b0;
+    for (ni = 0; ni < 8; ni = ni + 1) begin
+      record_pos[ni]  = node_row_bits[32*ni+16+:7];
+      record_used[ni] = (record_pos[ni] & heap_mask) != 7'd0;
+      if (record_used[ni]) begin
+        row_hits[record_pos[ni]] = 1'b1;
+        if (seen_q[node_group][record_pos[ni]]) begin
+          node_bad = 1'b1;
+        end
+      end
+    end
+    for (ni = 0; ni < 8; ni = ni + 1) begin
+      for (nj = ni + 1; nj < 8; nj = nj + 1) begin
+        if (record_used[ni] && record_used[nj] && (record_pos[ni] == record_pos[nj])) begin
+          node_bad = 1'b1;
+        end
+      end
+    end
+    for (ni = 0; ni < 8; ni = ni + 1) begin
+      if (node_row_bits[32*ni+23+:9] != 9'd0) begin
+        node_bad = 1'b1;
+      end
+    end
+  end
+
+  // every position with a nonzero heap index is required
+  reg     [127:0] required;
+  reg             coverage_bad;
+  integer         pi;
+  integer         gi;
+
+  always @(*) begin
+    for (pi = 0; pi < 128; pi = pi + 1) begin
+      required[pi] = (pi[6:0] & heap_mask) != 7'd0;
+    end
+    coverage_bad = 1'b0;
+    for (gi = 0; gi < OFG_GROUPS; gi = gi + 1) begin
+      if (seen_q[gi] != required) begin
+        coverage_bad = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Leaves
+  // ==========================================================================
+  wire [6:0] leaf_index = {offset_leaves[5:0], 1'b0};
+  wire tree_first = (leaf_index & heap_mask) == 7'd0;
+  wire tree_last = ((leaf_index + 7'd2) & heap_mask) == 7'd0;
+
+  wire signed [17:0] leaf0_value = $signed({{2{beat_data[15]}}, beat_data[15:0]});
+  wire signed [17:0] leaf1_value = $signed({{2{beat_data[79]}}, beat_data[79:64]});
+  wire signed [17:0] leaf0_min = leaf0_value - $signed({2'b00, beat_data[31:16]});
+  wire signed [17:0] leaf1_min = leaf1_value - $signed({2'b00, beat_data[95:80]});
+  wire signed [17:0] leaf0_max = leaf0_value + $signed({2'b00, beat_data[47:32]});
+  wire signed [17:0] leaf1_max = leaf1_value + $signed({2'b00, beat_data[111:96]});
+
+  reg signed [17:0] tree_min_q;
+  reg signed [17:0] tree_max_q;
+  reg tree_min_zero_q;
+  reg tree_max_zero_q;
+
+  wire min_zero_now = (tree_min_zero_q && !tree_first) || (beat_data[31:16] == 16'd0) ||
+                      (beat_data[95:80] == 16'd0);
+  wire max_zero_now = (tree_max_zero_q && !tree_first) || (beat_data[47:32] == 16'd0) ||
+                      (beat_data[111:96] == 16'd0);
+  wire leaf_bad = (beat_data[63:48] != 16'd0) || (beat_data[127:112] != 16'd0) ||
+                  (leaf0_min != leaf1_min) || (leaf0_max != leaf1_max) ||
+                  (!tree_first && ((leaf0_min != tree_min_q) || (leaf0_max != tree_max_q))) ||
+                  (tree_last && (!min_zero_now || !max_zero_now));
+
+  // ==========================================================================
+  // Delivery
+  // ==========================================================================
+  reg delivery_bad;
+  integer vi;
+
+  always @(*) begin
+    delivery_bad = 1'b0;
+    for (vi = 0; vi < OFG_TYPES; vi = vi + 1) begin
+      if (type_entry_q[vi][OFG_TYPE_VALID_BIT] && ((drives_q & ~delivered_q[vi]) != 64'd0)) begin
+        delivery_bad = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sequencing and error capture
+  // ==========================================================================
+  reg [ERRORS-1:0] errors_q;
+  reg finishing_q;
+  reg [7:0] code;
+  integer si;
+
+  wire stream_over = (beat_q == BEAT_END) || ((reader_error != 2'b00) && !reader_busy);
+
+  always @(*) begin
+    code = OFG_ST_OK;
+    if (errors_q[ERR_SLVERR]) begin
+      code = OFG_LD_SLVERR;
+    end else if (errors_q[ERR_DECERR]) begin
+      code = OFG_LD_DECERR;
+    end else if (errors_q[ERR_CRC]) begin
+      code = OFG_LD_CRC;
+    end else if (errors_q[ERR_HEADER]) begin
+      code = OFG_LD_HEADER;
+    end else if (errors_q[ERR_THRESHOLD]) begin
+      code = OFG_LD_THRESHOLD;
+    end else if (errors_q[ERR_TYPES]) begin
+      code = OFG_LD_TYPES;
+    end else if (errors_q[ERR_TEMPLATE]) begin
+      code = OFG_LD_TEMPLATE;
+    end else if (errors_q[ERR_QUANT]) begin
+      code = OFG_LD_QUANT;
+    end else if (errors_q[ERR_DIRECTORY]) begin
+      code = OFG_LD_DIRECTORY;
+    end else if (errors_q[ERR_COVERAGE]) begin
+      code = OFG_LD_COVERAGE;
+    end else if (errors_q[ERR_LEAVES]) begin
+      code = OFG_LD_LEAVES;
+    end else if (errors_q[ERR_DELIVERY]) begin
+      code = OFG_LD_DELIVERY;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q        <= 1'b0;
+      finishing_q     <= 1'b0;
+      done            <= 1'b0;
+      result          <= OFG_ST_OK;
+      beat_q          <= 13'd0;
+      bank_q          <= 1'b0;
+      crc_expected_q  <= 32'd0;
+      crc_q           <= 32'hFFFF_FFFF;
+      errors_q        <= {ERRORS{1'b0}};
+      hdr_shape       <= OFG_SHAPE_D4;
+      hdr_early       <= 1'b0;
+      hdr_buy         <= 24'd0;
+      hdr_sell        <= 24'd0;
+      hdr_ewma_k      <= 4'd0;
+      leaf_lsum       <= 24'd0;
+      leaf_usum       <= 24'd0;
+      tpl_end_q       <= 17'd0;
+      tpl_roles_q     <= 4'd0;
+      tpl_derived_q   <= 6'd0;
+      tpl_feats_q     <= 64'd0;
+      drives_q        <= 64'd0;
+      tree_min_q      <= 18'sd0;
+      tree_max_q      <= 18'sd0;
+      tree_min_zero_q <= 1'b0;
+      tree_max_zero_q <= 1'b0;
+      for (si = 0; si < OFG_TYPES; si = si + 1) begin
+        type_entry_q[si] <= 16'd0;
+        delivered_q[si]  <= 64'd0;
+      end
+      for (si = 0; si < OFG_LANE_BANKS; si = si + 1) begin
+        owned_q[si] <= 32'd0;
+      end
+      for (si = 0; si < OFG_GROUPS; si = si + 1) begin
+        seen_q[si] <= 128'd0;
+      end
+    end else begin
+      done <= 1'b0;
+
+      if (start) begin
+        active_q       <= 1'b1;
+        finishing_q    <= 1'b0;
+        beat_q         <= 13'd0;
+        bank_q         <= bank;
+        crc_expected_q <= crc_expected;
+        crc_q          <= 32'hFFFF_FFFF;
+        errors_q       <= {ERRORS{1'b0}};
+        leaf_lsum      <= 24'd0;
+        leaf_usum      <= 24'd0;
+        drives_q       <= 64'd0;
+        for (si = 0; si < OFG_TYPES; si = si + 1) begin
+          type_entry_q[si] <= 16'd0;
+          delivered_q[si]  <= 64'd0;
+        end
+        for (si = 0; si < OFG_LANE_BANKS; si = si + 1) begin
+          owned_q[si] <= 32'd0;
+        end
+        for (si = 0; si < OFG_GROUPS; si = si + 1) begin
+          seen_q[si] <= 128'd0;
+        end
+      end else if (active_q && !finishing_q && stream_over) begin
+        // final checks need the complete tables, so they run one cycle later
+        finishing_q <= 1'b1;
+        if (reader_error == 2'b10) begin
+          errors_q[ERR_SLVERR] <= 1'b1;
+        end
+        if (reader_error == 2'b11) begin
+          errors_q[ERR_DECERR] <= 1'b1;
+        end
+        if (~crc_q != crc_expected_q) begin
+          errors_q[ERR_CRC] <= 1'b1;
+        end
+        if (coverage_bad) begin
+          errors_q[ERR_COVERAGE] <= 1'b1;
+        end
+        if (delivery_bad) begin
+          errors_q[ERR_DELIVERY] <= 1'b1;
+        end
+      end else if (finishing_q) begin
+        active_q    <= 1'b0;
+        finishing_q <= 1'b0;
+        done        <= 1'b1;
+        result      <= code;
+      end else if (take) begin
+        beat_q <= beat_q + 13'd1;
+        crc_q  <= crc_next;
+
+        if (beat_q == 13'd0) begin
+          if (header0_bad) begin
+            errors_q[ERR_HEADER] <= 1'b1;
+          end
+          if (threshold_bad) begin
+            errors_q[ERR_THRESHOLD] <= 1'b1;
+          end
+          hdr_shape <= beat_data[49:48];
+          hdr_early <= beat_data[56];
+          hdr_buy   <= field_buy[23:0];
+          hdr_sell  <= field_sell[23:0];
+        end
+        if (beat_q == 13'd1) begin
+          if (header1_bad) begin
+            errors_q[ERR_HEADER] <= 1'b1;
+          end
+          hdr_ewma_k <= data_byte0[3:0];
+        end
+        if (((beat_q == 13'd2) || (beat_q == 13'd3) || in_reserved) && header_zero_bad) begin
+          errors_q[ERR_HEADER] <= 1'b1;
+        end
+
+        if (in_types) begin
+          if (types_bad) begin
+            errors_q[ERR_TYPES] <= 1'b1;
+          end
+          for (si = 0; si < 8; si = si + 1) begin
+            type_entry_q[{offset_types[0], si[2:0]}] <= beat_data[16*si+:16];
+          end
+        end
+
+        if (in_quant && quant_bad) begin
+          errors_q[ERR_QUANT] <= 1'b1;
+        end
+
+        if (in_template) begin
+          if (tpl_fresh && (tpl_type == 4'd0) && types_dup) begin
+            errors_q[ERR_TYPES] <= 1'b1;
+          end
+          if (tpl_bad) begin
+            errors_q[ERR_TEMPLATE] <= 1'b1;
+          end
+          tpl_end_q     <= tpl_end;
+          tpl_roles_q   <= tpl_roles;
+          tpl_derived_q <= tpl_derived;
+          tpl_feats_q   <= tpl_feats;
+          if (tpl_last) begin
+            delivered_q[tpl_type] <= tpl_feats;
+          end
+        end
+
+        if (in_directory) begin
+          if (dir_bad) begin
+            errors_q[ERR_DIRECTORY] <= 1'b1;
+          end
+          if (dir_used != 8'd0) begin
+            drives_q[dir_feature] <= 1'b1;
+          end
+          for (si = 0; si < 8; si = si + 1) begin
+            owned_q[{dir_block, si[2:0]}] <= owned_q[{dir_block, si[2:0]}] | dir_mask[si];
+          end
+        end
+
+        if (in_nodes) begin
+          if (!node_half) begin
+            row_low_q <= beat_data;
+          end else if (node_covered) begin
+            if (node_bad) begin
+              errors_q[ERR_COVERAGE] <= 1'b1;
+            end
+            seen_q[node_group] <= seen_q[node_group] | row_hits;
+          end
+        end
+
+        if (in_leaves) begin
+          if (leaf_bad) begin
+            errors_q[ERR_LEAVES] <= 1'b1;
+          end
+          if (tree_first) begin
+            tree_min_q <= leaf0_min;
+            tree_max_q <= leaf0_max;
+          end
+          tree_min_zero_q <= min_zero_now;
+          tree_max_zero_q <= max_zero_now;
+          if (tree_last) begin
+            leaf_lsum <= leaf_lsum + {{6{leaf0_min[17]}}, leaf0_min};
+            leaf_usum <= leaf_usum + {{6{leaf0_max[17]}}, leaf0_max};
+          end
+        end
+      end
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_offsets = ^{offset_types[12:1], offset_quant[12:6], offset_template[12:7],
+                          offset_directory[12:9], offset_nodes[12], offset_leaves[12:10],
+                          in_header};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/acc/ofg_acc_csa.v
+rtl/acc/ofg_acc_leaf.v
+rtl/acc/ofg_acc.v

@@ -1,0 +1,3 @@
+-f rtl/ofg_common.f
+-f rtl/ofg_acc.f
+rtl/checkers/ofg_acc_chk.sv

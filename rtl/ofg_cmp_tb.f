@@ -1,0 +1,3 @@
+-f rtl/ofg_common.f
+-f rtl/ofg_cmp.f
+rtl/checkers/ofg_cmp_chk.sv

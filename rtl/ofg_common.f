@@ -1,0 +1,3 @@
+rtl/common/ofg_rst_sync.v
+rtl/common/ofg_ram_sp.v
+rtl/common/ofg_ram_1r1w.v

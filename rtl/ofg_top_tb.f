@@ -1,0 +1,9 @@
+-f rtl/ofg_top.f
+rtl/checkers/ofg_rx_chk.sv
+rtl/checkers/ofg_msg_chk.sv
+rtl/checkers/ofg_ist_chk.sv
+rtl/checkers/ofg_fsb_chk.sv
+rtl/checkers/ofg_cmp_chk.sv
+rtl/checkers/ofg_acc_chk.sv
+rtl/checkers/ofg_trg_chk.sv
+rtl/checkers/ofg_csr_chk.sv
