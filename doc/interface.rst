@@ -623,8 +623,22 @@ follows its cause by one cycle.
      - Datagram dropped by admission
    * - 7
      - Datagram admitted
-   * - 8 to 15
-     - Message events, see table 8.2
+   * - 8
+     - Message started
+   * - 9
+     - Message of unknown type
+   * - 10
+     - Message aborted
+   * - 11
+     - Message without an active bank
+   * - 12
+     - Zero length prefix
+   * - 13
+     - Datagram framed
+   * - 14
+     - Cycle spent on a spill of more than four landings
+   * - 15
+     - Cycle with the payload stream stalled
    * - 16
      - Trigger sent
    * - 17

@@ -99,7 +99,7 @@ module ofg_msg_tables (
     row_wdata   = {ROW_W{1'b0}};
     for (j = 0; j < 4; j = j + 1) begin
       entry     = pw_data[32*j+:32];
-      width     = {entry[OFG_TPL_WIDTH_LSB+:3] == 3'd0, entry[OFG_TPL_WIDTH_LSB+:3]};
+      width     = {1'b0, entry[OFG_TPL_WIDTH_LSB+:3]} + 4'd1;
       last_byte = {1'b0, entry[OFG_TPL_ARG_LSB+:16]} + {13'd0, width} - 17'd1;
       if (last_byte[16]) begin
         last_byte = 17'h0_FFFF;
