@@ -96,7 +96,14 @@ reset is low, no port accepts a transfer: ``s_axil_awready``,
 ``s_axil_wready``, ``s_axil_arready``, ``m_axi_rready``, ``m_axis_tvalid`` and
 ``m_axi_arvalid`` are 0, and received XGMII words are ignored. A frame whose
 start character arrives in the first cycle after the synchronized release is
-received. A frame cut by reset is lost.
+received. The synchronized reset is released at the second rising edge of
+``clk`` after ``rst_n`` rises, so the XGMII word sampled at the third rising
+edge is the first one received. A frame cut by reset is lost.
+
+``ofg_ist`` clears its key map and slot state after reset by walking both
+memories for 4,096 cycles. Messages wait in the payload FIFO during the walk,
+and map commands wait in the command queue. Datagrams that arrive while the
+FIFO is full are dropped by admission and counted.
 
 After reset both profile banks are empty and not clean, no bank is active, the
 epoch is 0, the instrument map is empty and every slot state is zero, every
@@ -266,7 +273,8 @@ fields.
 A message is mapped when its template has a key field and the key is in the
 map. A mapped message updates its slot when the last of its template's key,
 price and size fields has been extracted. A message aborted before that point
-makes no update. The update, with t the message's time stamp, price p and size
+makes no update, and a message aborted after it keeps its update. A template
+without a price field uses 0 as the price of derived selects 3 and 4. The update, with t the message's time stamp, price p and size
 s as 64-bit values and k the EWMA setting of the message's bank, is
 
 .. code-block:: text

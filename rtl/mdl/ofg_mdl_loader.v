@@ -78,8 +78,8 @@ module ofg_mdl_loader (
   // ==========================================================================
   // Output bit j of one 128-bit update is the parity of {data, state} under
   // mask j, so every bit becomes a balanced XOR tree.
-  function automatic [159:0] crc_mask;
-    input [4:0] out_bit;
+  function automatic [32*160-1:0] crc_masks;
+    input integer unused;
     reg     [159:0] term      [0:31];
     reg     [159:0] feedback;
     integer         step;
@@ -98,9 +98,14 @@ module ofg_mdl_loader (
           end
         end
       end
-      crc_mask = term[out_bit];
+      crc_masks = {32 * 160{1'b0}};
+      for (bit_index = 0; bit_index < 32; bit_index = bit_index + 1) begin
+        crc_masks[bit_index*160+:160] = term[bit_index];
+      end
     end
   endfunction
+
+  localparam [32*160-1:0] CRC_MASKS = crc_masks(0);
 
   // ==========================================================================
   // Beat position
@@ -185,7 +190,7 @@ module ofg_mdl_loader (
   integer crc_bit;
   always @(*) begin
     for (crc_bit = 0; crc_bit < 32; crc_bit = crc_bit + 1) begin
-      crc_next[crc_bit] = ^({beat_data, crc_q} & crc_mask(crc_bit[4:0]));
+      crc_next[crc_bit] = ^({beat_data, crc_q} & CRC_MASKS[crc_bit*160+:160]);
     end
   end
 

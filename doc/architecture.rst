@@ -1,0 +1,269 @@
+================================
+offing-gbdt Microarchitecture
+================================
+
+1. Design
+=========
+
+offing-gbdt is one clock domain at 390.625 MHz. Frames pass through ``ofg_rx``
+into a 4 KB payload FIFO, ``ofg_msg`` frames the feed messages and turns
+template fields into features, and ``ofg_ist`` adds features derived from the
+instrument's state. ``ofg_fsb`` tracks eight message contexts and issues every
+landed feature to the lane banks that hold its nodes. ``ofg_cmp`` compares and
+resolves trees, ``ofg_acc`` fetches exit leaves and keeps the score bounds, and
+``ofg_trg`` turns decisions into regulated trigger records. ``ofg_mdl`` loads
+profile images into the idle bank and switches banks at message boundaries,
+and ``ofg_csr`` holds the registers and the command queue.
+
+.. code-block:: text
+
+   XGMII ─► rx ─► FIFO ─► msg ─features─► fsb ─rows─► cmp ─exits─► acc ─► trg ─► AXIS
+                           │  key, price, size ▲                        ▲
+                           ▼                   │                        │
+                          ist ──derived────────┘        retire stream ──┘
+   AXI4-Lite ─► csr ─commands─► mdl ─profile writes─► msg, ist, fsb, cmp, acc
+                                 └─ AXI4 reads (images)
+
+Every unit is reset by the synchronized reset ``rst_sync_n``. Memories are
+placed only through ``ofg_ram_sp`` (one port) and ``ofg_ram_1r1w`` (one read
+and one write port). Both return read data in the cycle after the address, and
+a 1R1W read of the word being written returns the old word.
+
+2. Units
+========
+
+2.1 Receive (ofg_rx)
+--------------------
+
+The XGMII word is registered and decoded for ``/S/`` in lane 0 or 4, the
+preamble, ``/T/`` and error characters. Every header field after the
+destination MAC address starts at an offset of 2 modulo 4 for both start lanes,
+so the header checks work on 32-bit halves of each word with no byte shifter.
+The IPv4 checksum is kept in carry-save form modulo 2^16 - 1, so its final check
+is an equality. The CRC data term is registered one stage ahead of the 32-bit
+state loop, and a short last word is zero padded and compared with the residue
+advanced by the padding.
+
+The admission decision is taken in the word that completes the UDP length.
+A datagram is admitted when the FIFO occupancy plus its items (a start item,
+one data item per 8 payload bytes and an end item) is at most 512. The FIFO is
+512 words of 80 bits behind a two-entry output register stage. An item goes
+straight into the output registers when the RAM part is empty, so a non-empty
+FIFO adds no cycle beyond the items already waiting.
+
+2.2 Messages and features (ofg_msg)
+-----------------------------------
+
+The framer tracks the feed header, the length prefixes and the type byte and
+starts at most one message per cycle. At the type byte it allocates a context
+in fsb and asks mdl for the bank and epoch in the same cycle. The template
+store is two RAMs holding even and odd rows of four entries, so the walk always
+has the current and the next row. Field extraction works on a three-word
+window straight from the rx stream (cycle 1), the quantizer offset is
+subtracted in cycle 2, and the shift and saturation in cycle 3 are the landing.
+Four quantizer copies give four reads per cycle. Up to four entries land per
+cycle, and more spill into the next cycle. Each landing beat is announced to
+fsb two cycles ahead.
+
+2.3 Instrument state (ofg_ist)
+------------------------------
+
+ist runs a four-stage pipeline: map read, key compare, state read and update.
+Each map way is a 1R1W memory of 1,024 bucket words of 180 bits, and the eight
+compares of a lookup run in one stage. Map edits take a pipeline slot that no
+message key uses, and an edit's bucket write is forwarded to the pass behind
+it. The slot state is one 4,096 × 167 memory with its last write forwarded from
+a register. A pass that reads a slot the pass ahead will write spends one
+extra cycle, because the new EWMA is not ready in time to forward. Each derived
+select has its own quantizer memory. After reset ist walks both memories for
+4,096 cycles to clear them and is not ready during the walk.
+
+2.4 Feature scoreboard (ofg_fsb)
+--------------------------------
+
+fsb accepts one announce beat per cycle from msg or ist, the older message
+first. The directory is held as four copies (one per landing lane) of eight
+1R1W slices of 128 × 88 bits, addressed by bank and feature, and is read in
+the announce cycle. On landing, each feature pushes one entry into every lane
+bank holding its nodes. Each of the 64 queues holds eight entries, takes up to
+four pushes per cycle and has a bypass, so the first row address reaches cmp in
+the landing cycle. An announce is accepted only when every queue can take the
+beats in flight. Contexts are retired in message order, and a frame-end event
+is retired after every context allocated before it.
+
+2.5 Comparator lanes (ofg_cmp)
+------------------------------
+
+Each lane bank reads its node row (64 rows of 184 bits, 32 per profile bank)
+and its eight lanes compare in the next cycle. The left-subtree masks of the
+right-going nodes and the evaluated bits update the group's alive and
+evaluated vectors for the context. Resolution and the exit leaf are computed
+per group and context and registered, and exits leave per group and leaf
+memory, for at most two contexts per cycle, the older first.
+
+2.6 Leaves and bounds (ofg_acc)
+-------------------------------
+
+Each group has two leaf memories of 128 × 48 bits (even and odd trees, or the
+two halves of a depth-7 tree). The two deltas of a group are added in the leaf
+read cycle, and a carry-save tree followed by a carry-propagate stage adds the
+16 group sums to L and U for each of the two slots. The decision is taken on
+the retire beat from the full score.
+
+2.7 Triggers (ofg_trg)
+----------------------
+
+trg holds the 65 regulators, one output stage and the 64-entry outstanding
+table. Admission, token take and table fetch follow section 7 of the interface
+specification. Confirm and cancel records are taken from the table in trigger
+order whenever no trigger waits.
+
+2.8 Model banks (ofg_mdl)
+-------------------------
+
+The AXI4 read engine issues bursts of up to 16 beats that never cross 4 KB,
+keeps up to 16 bursts in flight on one ID, so beats return in order, and
+stops issuing at the first error response. The loader counts beats, sends each
+table beat to its unit on the profile write bus, and checks every section as
+it streams. The CRC-32 of each 128-bit beat is a balanced XOR tree per output
+bit. Coverage, CRC and delivery are checked one cycle after the last beat. The
+bank state, holder counts and armed switch follow the rules checked by the
+Murphi models.
+
+2.9 Registers and commands (ofg_csr)
+------------------------------------
+
+csr decodes the AXI4-Lite port, holds the staging window and dispatches
+commands into three in-order queues (model, map, regulator) that share the 16
+credits. Status words from the three units enter a 16-entry FIFO.
+
+3. Unit interfaces
+==================
+
+The units are joined by the interfaces in the table. Every handshake is
+valid/ready unless the table says there is no back-pressure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From, to
+     - Interface
+     - Rule
+   * - rx, msg
+     - Payload items (start, data, end)
+     - Start carries the frame time stamp and tag, data carries 1 to 8 bytes
+       from lane 0, end carries the frame status
+   * - msg, mdl
+     - Message start
+     - mdl answers bank, valid and epoch in the same cycle
+   * - msg, fsb
+     - Allocation, announce, land, end, frame end
+     - Values land exactly two cycles after an accepted announce
+   * - ist, fsb
+     - Announce, land, done
+     - Same landing protocol as msg
+   * - fsb, cmp
+     - Row issue per lane bank
+     - One row per cycle, no back-pressure
+   * - cmp, acc
+     - Exits, two context slots
+     - No back-pressure
+   * - fsb, acc, trg
+     - Retire stream
+     - One beat per cycle, in message order, no back-pressure
+   * - mdl, units
+     - Profile write bus
+     - A beat is taken when the owning unit is ready
+   * - csr, units
+     - Command and status
+     - One status word per accepted command
+
+4. Budgets
+==========
+
+4.1 Latency
+-----------
+
+Cycle 0 is the receive cycle carrying the last byte of the last feature the
+decision needs. The table gives the designed pipeline.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - rx input register
+   * - 1
+     - Field select, byte order and sign extension
+   * - 2
+     - Offset subtract
+   * - 3
+     - Shift and saturate, landing, queue bypass, node row address
+   * - 4
+     - Row read, compare, alive and evaluated vector update
+   * - 5
+     - Tree resolution, exit leaf, registered
+   * - 6
+     - Exit ports, leaf address
+   * - 7
+     - Leaf read, group delta sum
+   * - 8
+     - Carry-save stage
+   * - 9
+     - Carry-propagate, bounds, done
+   * - 10 and later
+     - Completion, retire beat, decision, admission, record, ``tvalid``
+
+Resolution and exit selection are registered separately, because resolving a
+tree and picking the two oldest contexts in one cycle is about 30 gate levels.
+This adds one cycle to the plan's base. Derived features add two cycles and
+one further cycle for a second landing beat, and each row queued ahead in a
+lane bank adds one cycle. The measured figures are given in the README with
+the test that measured them.
+
+4.2 Throughput
+--------------
+
+A 32-byte message with its prefix takes 4.25 cycles back to back and 4.58
+cycles on average over a 1,500-byte datagram. The evaluator finishes a message
+every four cycles in steady state when a message lands at most 16 features
+and needs at most four rows per lane bank. Legal profiles that need more rows
+per lane bank or more landings per message run below line rate, and the FIFO
+then drops whole datagrams.
+
+5. Memories
+===========
+
+The table lists the memories of the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Array
+     - Organisation
+   * - rx
+     - Payload FIFO
+     - 1R1W, 512 × 80
+   * - msg
+     - Templates
+     - Two 1R1W, even and odd rows of four entries
+   * - ist
+     - Key map
+     - Two 1R1W, 1,024 × 180
+   * - ist
+     - Slot state
+     - 1R1W, 4,096 × 167
+   * - ist
+     - Derived quantizers
+     - Six 1R1W, 128 × 70
+   * - fsb
+     - Directory
+     - 32 1R1W, 128 × 88
+   * - cmp
+     - Node rows
+     - 64 single-port, 64 × 184
+   * - acc
+     - Leaves
+     - 32 single-port, 128 × 48
