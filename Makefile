@@ -20,7 +20,7 @@ lint-verilator:
 	verilator --lint-only -Wall -I$(INCDIR) -f $(SHIP_FLIST) --top-module $(TOP)
 
 lint-slang:
-	slang -I$(INCDIR) -f $(SHIP_FLIST) --top $(TOP) -Weverything -Wno-unused-but-set-net \
+	slang -I$(INCDIR) -f $(SHIP_FLIST) --top $(TOP) -Wextra -Werror \
 	  --error-limit 50 -q
 
 test:

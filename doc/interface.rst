@@ -273,8 +273,7 @@ fields.
 A message is mapped when its template has a key field and the key is in the
 map. A mapped message updates its slot when the last of its template's key,
 price and size fields has been extracted. A message aborted before that point
-makes no update, and a message aborted after it keeps its update. A template
-without a price field uses 0 as the price of derived selects 3 and 4. The update, with t the message's time stamp, price p and size
+makes no update, and a message aborted after it keeps its update. The update, with t the message's time stamp, price p and size
 s as 64-bit values and k the EWMA setting of the message's bank, is
 
 .. code-block:: text

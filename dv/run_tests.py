@@ -23,6 +23,7 @@ VERILATOR_ARGS = [
     "-O2",
 ]
 SEED = 20261220
+BUILD_JOBS = 4
 
 
 def read_filelist(path):
@@ -66,14 +67,40 @@ def junit_results(xml_path, suite):
     return results
 
 
-def run_cocotb(suite, build_root, timeout):
-    from cocotb_tools.runner import get_runner
+def build(suite, sources, build_dir, log):
+    """Verilator build in the form the cocotb runner expects.
 
+    The runner's own build makes every signal public, which stops Verilator
+    from optimizing the full design, so the top level only exposes its ports.
+    """
+    share = subprocess.run([sys.executable, "-m", "cocotb_tools.config", "--share"],
+                           stdout=subprocess.PIPE, text=True, check=True).stdout.strip()
+    libs = subprocess.run([sys.executable, "-m", "cocotb_tools.config", "--lib-dir"],
+                          stdout=subprocess.PIPE, text=True, check=True).stdout.strip()
+    public = ["--public-depth", "1"] if suite.get("ports_only") else ["--public-flat-rw"]
+    build_dir.mkdir(parents=True, exist_ok=True)
+    toplevel = suite["toplevel"]
+    cmd = (["verilator", "-cc", "--exe", "-Mdir", str(build_dir), "--top-module", toplevel,
+            "--vpi", "--prefix", "Vtop", "-o", toplevel, "--timescale", "1ns/1ps",
+            "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator"]
+           + public + VERILATOR_ARGS + [f"-I{ROOT / 'rtl' / 'include'}"]
+           + [f"-G{k}={v}" for k, v in suite["parameters"].items()]
+           + [f"{share}/lib/verilator/verilator.cpp"] + sources)
+    with open(log, "w") as out:
+        subprocess.run(cmd, stdout=out, stderr=subprocess.STDOUT, check=True)
+        subprocess.run(["make", "-j", str(BUILD_JOBS), "-C", str(build_dir), "-f", "Vtop.mk"],
+                       stdout=out, stderr=subprocess.STDOUT, check=True)
+
+
+def run_cocotb(suite, build_root, timeout, only_module=None):
+    name = suite["name"]
     name = suite["name"]
     test_dir = ROOT / suite["test_dir"]
     modules = suite["modules"] or sorted(
         p.stem for p in test_dir.glob("test_*.py")
     )
+    if only_module:
+        modules = [m for m in modules if m == only_module]
     if not modules:
         return [(f"{name}::<modules>", False, "no test module")]
     build_dir = build_root / name
@@ -82,17 +109,7 @@ def run_cocotb(suite, build_root, timeout):
         sources = []
         for filelist in suite["filelists"]:
             sources += read_filelist(filelist)
-        runner = get_runner("verilator")
-        runner.build(
-            sources=sources,
-            includes=[str(ROOT / "rtl" / "include")],
-            hdl_toplevel=suite["toplevel"],
-            build_args=VERILATOR_ARGS,
-            parameters=suite["parameters"],
-            build_dir=str(build_dir),
-            timescale=("1ns", "1ps"),
-            log_file=str(log),
-        )
+        build(suite, sources, build_dir, log)
     except Exception as error:  # a build that fails fails every test in it
         return [(f"{name}::<build>", False, f"build failed: {error}")]
     results = []
@@ -108,7 +125,7 @@ def run_cocotb(suite, build_root, timeout):
             sys.executable, "-c",
             "import sys; from cocotb_tools.runner import get_runner; "
             "r = get_runner('verilator'); "
-            f"r.test(test_module={module!r}, hdl_toplevel={suite['toplevel']!r}, "
+            f"r.test(test_module={module!r}, hdl_toplevel={suite['toplevel']!r}, hdl_toplevel_lang='verilog', "
             f"build_dir={str(build_dir)!r}, test_dir={str(test_dir)!r}, "
             f"results_xml={str(xml)!r}, seed={SEED}, timescale=('1ns', '1ps'), "
             f"plusargs=['+verilator+rand+reset+2', '+verilator+seed+{SEED % 100000}'])",
@@ -148,6 +165,7 @@ def main():
     parser.add_argument("--only", nargs="*", default=None)
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--module", default=None)
     args = parser.parse_args()
 
     build_root = Path(args.build).resolve()
@@ -160,7 +178,8 @@ def main():
                 jobs.append(pool.submit(run_pytest, suite, build_root, args.timeout))
         for suite in COCOTB_SUITES:
             if args.only is None or suite["name"] in args.only:
-                jobs.append(pool.submit(run_cocotb, suite, build_root, args.timeout))
+                jobs.append(pool.submit(run_cocotb, suite, build_root, args.timeout,
+                                        args.module))
         results = []
         for job in jobs:
             results += job.result()

@@ -42,6 +42,7 @@ COCOTB_SUITES = [
         test_dir="dv/tests/top",
         modules=[],
         parameters={},
+        ports_only=True,
     ),
 ]
 

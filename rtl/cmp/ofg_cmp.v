@@ -88,6 +88,12 @@ module ofg_cmp (
   /* verilator lint_on UNUSEDSIGNAL */
   output wire cmp_pw_ready;
 
+  genvar gw;
+  genvar gb;
+  genvar gg;
+  genvar gc;
+  genvar go;
+
   // ==========================================================================
   // Profile writes
   // ==========================================================================
@@ -120,15 +126,17 @@ module ofg_cmp (
   end
 
   // Image records are 32 bits apart, memory records are packed.
-  wire    [2*OFG_PW_DATA_W-1:0] pw_image_row = {mdl_pw_data, low_beat_q};
-  reg     [         NODE_W-1:0] pw_row_data;
-  integer                       pw_lane;
+  // bits 31:23 of every image record are padding
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*OFG_PW_DATA_W-1:0] pw_image_row = {mdl_pw_data, low_beat_q};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [         NODE_W-1:0] pw_row_data;
 
-  always @(*) begin
-    for (pw_lane = 0; pw_lane < LANES; pw_lane = pw_lane + 1) begin
-      pw_row_data[pw_lane*REC_W+:REC_W] = pw_image_row[pw_lane*32+:REC_W];
+  generate
+    for (gw = 0; gw < LANES; gw = gw + 1) begin : g_repack
+      assign pw_row_data[gw*REC_W+:REC_W] = pw_image_row[gw*32+:REC_W];
     end
-  end
+  endgenerate
 
   // ==========================================================================
   // Context shape
@@ -156,7 +164,6 @@ module ofg_cmp (
   wire [LANE_BANKS*LEAVES-1:0] upd_eval;
   wire [LANE_BANKS*LEAVES-1:0] upd_clear;
 
-  genvar gb;
   generate
     for (gb = 0; gb < LANE_BANKS; gb = gb + 1) begin : g_lane
       ofg_cmp_lane #(
@@ -190,15 +197,13 @@ module ofg_cmp (
   // Exit slots
   // ==========================================================================
   // older_q[a*CTX+b] is set when context a was allocated before context b.
-  reg [CTX*CTX-1:0] older_q;
-  wire [GROUPS*CTX-1:0] group_pending;
-  reg [CTX-1:0] pending_any;
-  reg [CTX-1:0] slot0_sel;
-  reg [CTX-1:0] slot1_sel;
-  reg [CTX-1:0] older_pending;
-  integer a;
-  integer b;
-  integer g;
+  reg     [   CTX*CTX-1:0] older_q;
+  wire    [GROUPS*CTX-1:0] group_pending;
+  wire    [       CTX-1:0] pending_any;
+  wire    [       CTX-1:0] slot0_sel;
+  wire    [       CTX-1:0] slot1_sel;
+  integer                  a;
+  integer                  b;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,30 +224,25 @@ module ofg_cmp (
     end
   end
 
-  always @(*) begin
-    pending_any = {CTX{1'b0}};
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      pending_any = pending_any | group_pending[g*CTX+:CTX];
-    end
+  // oldest and next oldest contexts with pending exits
+  generate
+    for (gc = 0; gc < CTX; gc = gc + 1) begin : g_slot
+      wire [GROUPS-1:0] pending_in;
+      wire [   CTX-1:0] older;
 
-    // oldest context with pending exits
-    for (b = 0; b < CTX; b = b + 1) begin
-      older_pending[b] = 1'b0;
-      for (a = 0; a < CTX; a = a + 1) begin
-        older_pending[b] = older_pending[b] | (pending_any[a] & older_q[a*CTX+b]);
+      for (gg = 0; gg < GROUPS; gg = gg + 1) begin : g_group
+        assign pending_in[gg] = group_pending[gg*CTX+gc];
       end
-      slot0_sel[b] = pending_any[b] & ~older_pending[b];
-    end
 
-    // next oldest
-    for (b = 0; b < CTX; b = b + 1) begin
-      older_pending[b] = 1'b0;
-      for (a = 0; a < CTX; a = a + 1) begin
-        older_pending[b] = older_pending[b] | (pending_any[a] & ~slot0_sel[a] & older_q[a*CTX+b]);
+      for (go = 0; go < CTX; go = go + 1) begin : g_other
+        assign older[go] = older_q[go*CTX+gc];
       end
-      slot1_sel[b] = pending_any[b] & ~slot0_sel[b] & ~older_pending[b];
+
+      assign pending_any[gc] = |pending_in;
+      assign slot0_sel[gc] = pending_any[gc] & ~|(pending_any & older);
+      assign slot1_sel[gc] = pending_any[gc] & ~slot0_sel[gc] & ~|(pending_any & ~slot0_sel & older);
     end
-  end
+  endgenerate
 
   reg [CTX_W-1:0] slot0_ctx;
   reg [CTX_W-1:0] slot1_ctx;
@@ -271,7 +271,6 @@ module ofg_cmp (
   wire [GROUPS*CTX-1:0] group_evaluated;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  genvar gg;
   generate
     for (gg = 0; gg < GROUPS; gg = gg + 1) begin : g_group
       ofg_cmp_group #(
@@ -306,26 +305,32 @@ module ofg_cmp (
   // ==========================================================================
   // A row is in flight in its compare cycle and in the resolution cycle
   // after it. From then on the pending exits hold the context busy.
-  reg [CTX-1:0] compare_busy;
-  reg [CTX-1:0] resolve_busy_q;
-  reg [CTX-1:0] ctx_evaluated;
-  integer lb;
+  wire [CTX-1:0] compare_busy;
+  // ctx_evaluated is observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CTX-1:0] ctx_evaluated;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [CTX-1:0] resolve_busy_q;
 
-  always @(*) begin
-    compare_busy = {CTX{1'b0}};
-    for (lb = 0; lb < LANE_BANKS; lb = lb + 1) begin
-      for (c = 0; c < CTX; c = c + 1) begin
-        if (upd_valid[lb] && upd_ctx[lb*CTX_W+:CTX_W] == c[CTX_W-1:0]) begin
-          compare_busy[c] = 1'b1;
-        end
+  generate
+    for (gc = 0; gc < CTX; gc = gc + 1) begin : g_busy
+      localparam [CTX_W-1:0] CODE = gc;
+
+      wire [LANE_BANKS-1:0] compare_hit;
+      wire [    GROUPS-1:0] evaluated_in;
+
+      for (gb = 0; gb < LANE_BANKS; gb = gb + 1) begin : g_bank
+        assign compare_hit[gb] = upd_valid[gb] & (upd_ctx[gb*CTX_W+:CTX_W] == CODE);
       end
-    end
 
-    ctx_evaluated = {CTX{1'b1}};
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      ctx_evaluated = ctx_evaluated & group_evaluated[g*CTX+:CTX];
+      for (gg = 0; gg < GROUPS; gg = gg + 1) begin : g_group
+        assign evaluated_in[gg] = group_evaluated[gg*CTX+gc];
+      end
+
+      assign compare_busy[gc]  = |compare_hit;
+      assign ctx_evaluated[gc] = &evaluated_in;
     end
-  end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

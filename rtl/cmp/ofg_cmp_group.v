@@ -53,42 +53,44 @@ module ofg_cmp_group (
   input wire [CTX-1:0] slot0_sel;
   input wire [CTX-1:0] slot1_sel;
   output wire [CTX-1:0] pending_any;
-  output reg [MEMS-1:0] exit_valid;
-  output reg [MEMS-1:0] exit_slot;
-  output reg [MEMS*POS_W-1:0] exit_leaf;
+  output wire [MEMS-1:0] exit_valid;
+  output wire [MEMS-1:0] exit_slot;
+  output wire [MEMS*POS_W-1:0] exit_leaf;
 
   output wire [CTX-1:0] all_evaluated;
 
   // ==========================================================================
   // Leaf vectors
   // ==========================================================================
-  reg [CTX*LEAVES-1:0] alive_q;
-  reg [CTX*LEAVES-1:0] eval_q;
-  reg [CTX*LEAVES-1:0] set_any;
-  reg [CTX*LEAVES-1:0] clear_any;
-  wire [CTX-1:0] alloc_hit;
-
-  integer c;
-  integer lb;
-
-  // Several lane banks may update one context in the same cycle.
-  always @(*) begin
-    set_any   = {CTX * LEAVES{1'b0}};
-    clear_any = {CTX * LEAVES{1'b0}};
-    for (lb = 0; lb < LB_PER_GROUP; lb = lb + 1) begin
-      for (c = 0; c < CTX; c = c + 1) begin
-        if (upd_valid[lb] && upd_ctx[lb*CTX_W+:CTX_W] == c[CTX_W-1:0]) begin
-          set_any[c*LEAVES+:LEAVES]   = set_any[c*LEAVES+:LEAVES] | upd_eval[lb*LEAVES+:LEAVES];
-          clear_any[c*LEAVES+:LEAVES] = clear_any[c*LEAVES+:LEAVES] | upd_clear[lb*LEAVES+:LEAVES];
-        end
-      end
-    end
-  end
+  reg  [CTX*LEAVES-1:0] alive_q;
+  reg  [CTX*LEAVES-1:0] eval_q;
+  wire [       CTX-1:0] alloc_hit;
 
   genvar gc;
+  genvar gt;
+  genvar gm;
+
   generate
     for (gc = 0; gc < CTX; gc = gc + 1) begin : g_vec
-      assign alloc_hit[gc] = alloc_valid & (alloc_ctx == gc);
+      localparam [CTX_W-1:0] CODE = gc;
+
+      // Several lane banks may update one context in the same cycle.
+      reg     [LEAVES-1:0] set_bits;
+      reg     [LEAVES-1:0] clear_bits;
+      integer              lb;
+
+      always @(*) begin
+        set_bits   = {LEAVES{1'b0}};
+        clear_bits = {LEAVES{1'b0}};
+        for (lb = 0; lb < LB_PER_GROUP; lb = lb + 1) begin
+          if (upd_valid[lb] && upd_ctx[lb*CTX_W+:CTX_W] == CODE) begin
+            set_bits   = set_bits | upd_eval[lb*LEAVES+:LEAVES];
+            clear_bits = clear_bits | upd_clear[lb*LEAVES+:LEAVES];
+          end
+        end
+      end
+
+      assign alloc_hit[gc] = alloc_valid & (alloc_ctx == CODE);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -98,8 +100,8 @@ module ofg_cmp_group (
           alive_q[gc*LEAVES+:LEAVES] <= {LEAVES{1'b1}};
           eval_q[gc*LEAVES+:LEAVES]  <= {LEAVES{1'b0}};
         end else begin
-          alive_q[gc*LEAVES+:LEAVES] <= alive_q[gc*LEAVES+:LEAVES] & ~clear_any[gc*LEAVES+:LEAVES];
-          eval_q[gc*LEAVES+:LEAVES]  <= eval_q[gc*LEAVES+:LEAVES] | set_any[gc*LEAVES+:LEAVES];
+          alive_q[gc*LEAVES+:LEAVES] <= alive_q[gc*LEAVES+:LEAVES] & ~clear_bits;
+          eval_q[gc*LEAVES+:LEAVES]  <= eval_q[gc*LEAVES+:LEAVES] | set_bits;
         end
       end
     end
@@ -163,53 +165,60 @@ module ofg_cmp_group (
   // ==========================================================================
   // Exit select, one per memory
   // ==========================================================================
-  reg [CTX*TREES-1:0] sent;
-  reg [TREES-1:0] cand0;
-  reg [TREES-1:0] cand1;
-  reg found;
-  reg use0;
-  reg [POS_W-1:0] pick_leaf;
-  integer m;
-  integer t;
+  // Slot 0 goes first, then the lowest tree.
+  wire [MEMS*CTX*TREES-1:0] sent_by_mem;
+  wire [     CTX*TREES-1:0] sent = sent_by_mem[0+:CTX*TREES] | sent_by_mem[CTX*TREES+:CTX*TREES];
 
-  always @(*) begin
-    sent       = {CTX * TREES{1'b0}};
-    exit_valid = {MEMS{1'b0}};
-    exit_slot  = {MEMS{1'b0}};
-    exit_leaf  = {MEMS * POS_W{1'b0}};
-    for (m = 0; m < MEMS; m = m + 1) begin
-      cand0 = {TREES{1'b0}};
-      cand1 = {TREES{1'b0}};
-      for (c = 0; c < CTX; c = c + 1) begin
+  generate
+    for (gm = 0; gm < MEMS; gm = gm + 1) begin : g_exit
+      localparam [0:0] MEM = gm;
+
+      wire [TREES-1:0] cand0;
+      wire [TREES-1:0] cand1;
+
+      for (gt = 0; gt < TREES; gt = gt + 1) begin : g_tree
+        wire [CTX-1:0] waiting;
+
+        for (gc = 0; gc < CTX; gc = gc + 1) begin : g_ctx
+          assign waiting[gc] = pending[gc*TREES+gt] & (mem_q[gc*TREES+gt] == MEM);
+        end
+
+        assign cand0[gt] = |(waiting & slot0_sel);
+        assign cand1[gt] = |(waiting & slot1_sel);
+      end
+
+      wire             use0 = |cand0;
+      wire [TREES-1:0] cand = use0 ? cand0 : cand1;
+      wire [TREES-1:0] first = cand & ~(cand - 1'b1);
+      wire [  CTX-1:0] ctx_sel = use0 ? slot0_sel : slot1_sel;
+
+      for (gc = 0; gc < CTX; gc = gc + 1) begin : g_sent
+        assign sent_by_mem[(gm*CTX+gc)*TREES+:TREES] = first & {TREES{ctx_sel[gc]}};
+      end
+
+      reg     [TREES*POS_W-1:0] ctx_leaves;
+      reg     [      POS_W-1:0] pick_leaf;
+      integer                   c;
+      integer                   t;
+
+      always @(*) begin
+        ctx_leaves = {TREES * POS_W{1'b0}};
+        for (c = 0; c < CTX; c = c + 1) begin
+          ctx_leaves = ctx_leaves |
+              ({TREES * POS_W{ctx_sel[c]}} & leaf_q[c*TREES*POS_W+:TREES*POS_W]);
+        end
+
+        pick_leaf = {POS_W{1'b0}};
         for (t = 0; t < TREES; t = t + 1) begin
-          if (pending[c*TREES+t] && mem_q[c*TREES+t] == m[0]) begin
-            cand0[t] = cand0[t] | slot0_sel[c];
-            cand1[t] = cand1[t] | slot1_sel[c];
-          end
+          pick_leaf = pick_leaf | ({POS_W{first[t]}} & ctx_leaves[t*POS_W+:POS_W]);
         end
       end
 
-      // slot 0 first, lowest tree first
-      use0 = |cand0;
-      found = 1'b0;
-      pick_leaf = {POS_W{1'b0}};
-      for (t = 0; t < TREES; t = t + 1) begin
-        if (!found && (use0 ? cand0[t] : cand1[t])) begin
-          found = 1'b1;
-          for (c = 0; c < CTX; c = c + 1) begin
-            if (use0 ? slot0_sel[c] : slot1_sel[c]) begin
-              sent[c*TREES+t] = 1'b1;
-              pick_leaf = pick_leaf | leaf_q[(c*TREES+t)*POS_W+:POS_W];
-            end
-          end
-        end
-      end
-
-      exit_valid[m] = found;
-      exit_slot[m] = found & ~use0;
-      exit_leaf[m*POS_W+:POS_W] = pick_leaf;
+      assign exit_valid[gm] = |cand;
+      assign exit_slot[gm] = (|cand) & ~use0;
+      assign exit_leaf[gm*POS_W+:POS_W] = pick_leaf;
     end
-  end
+  endgenerate
 
   // ==========================================================================
   // Exited flags

@@ -104,38 +104,49 @@ module ofg_cmp_lane (
   // ==========================================================================
   // Compare
   // ==========================================================================
-  wire [1:0] shape = mdl_cfg_shape[2*bank_q+:2];
+  localparam integer CODES = 4;
 
-  reg [LEAVES-1:0] eval_any;
-  reg [LEAVES-1:0] right_any;
+  wire [       1:0] shape = mdl_cfg_shape[2*bank_q+:2];
+  wire [LEAVES-1:0] lane_eval                          [0:LANES-1];
+  wire [LEAVES-1:0] lane_right                         [0:LANES-1];
 
-  integer lane;
-  integer s;
-  reg [OFG_THR_W-1:0] threshold;
-  reg [POS_W-1:0] position;
-  reg heap_valid;
+  genvar gl;
+  genvar gs;
+
+  generate
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_compare
+      wire [OFG_THR_W-1:0] threshold = node_row[gl*REC_W+OFG_REC_THR_LSB+:OFG_THR_W];
+      wire [    POS_W-1:0] position = node_row[gl*REC_W+OFG_REC_POS_LSB+:POS_W];
+      wire [    CODES-1:0] heap_by_shape;
+
+      // heap 0 marks an empty record
+      for (gs = 0; gs < CODES; gs = gs + 1) begin : g_shape
+        if (gs < SHAPES) begin : g_used
+          localparam [POS_W-1:0] HEAP_MASK = (1 << (DEPTH_MIN + gs)) - 1;
+          assign heap_by_shape[gs] = |(position & HEAP_MASK);
+        end else begin : g_unused
+          assign heap_by_shape[gs] = 1'b0;
+        end
+      end
+
+      wire hit = upd_valid_q & heap_by_shape[shape];
+      wire right = hit & ($signed(value_q) > $signed(threshold));
+
+      assign lane_eval[gl]  = {{(LEAVES - 1) {1'b0}}, hit} << position;
+      assign lane_right[gl] = {{(LEAVES - 1) {1'b0}}, right} << position;
+    end
+  endgenerate
+
+  reg     [LEAVES-1:0] eval_any;
+  reg     [LEAVES-1:0] right_any;
+  integer              lane;
 
   always @(*) begin
     eval_any  = {LEAVES{1'b0}};
     right_any = {LEAVES{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      threshold  = node_row[lane*REC_W+OFG_REC_THR_LSB+:OFG_THR_W];
-      position   = node_row[lane*REC_W+OFG_REC_POS_LSB+:POS_W];
-
-      // heap 0 marks an empty record
-      heap_valid = 1'b0;
-      for (s = 0; s < SHAPES; s = s + 1) begin
-        if (shape == s[1:0]) begin
-          heap_valid = |(position & ((1 << (DEPTH_MIN + s)) - 1));
-        end
-      end
-
-      if (upd_valid_q & heap_valid) begin
-        eval_any[position] = 1'b1;
-        if ($signed(value_q) > $signed(threshold)) begin
-          right_any[position] = 1'b1;
-        end
-      end
+      eval_any  = eval_any | lane_eval[lane];
+      right_any = right_any | lane_right[lane];
     end
   end
 
@@ -144,33 +155,45 @@ module ofg_cmp_lane (
   // ==========================================================================
   // Left subtree masks
   // ==========================================================================
-  // Leaf j dies when an ancestor that holds it in its left subtree went
-  // right, so each mask bit is an OR over at most one node per level.
-  reg [LEAVES-1:0] clear;
-  integer j;
-  integer k;
-  integer depth;
-  integer leaf_heap;
+  // The trees of every shape are subtrees of one complete tree of depth
+  // POS_W over the group. A node kills the leaves below it when one of its
+  // ancestors that holds it in the left subtree went right. Nodes above the
+  // tree roots of a shape never go right.
+  generate
+    for (gl = 1; gl < 2 * LEAVES; gl = gl + 1) begin : g_node
+      localparam integer LEVEL = $clog2(gl + 1) - 1;
 
-  always @(*) begin
-    clear     = {LEAVES{1'b0}};
-    depth     = 0;
-    leaf_heap = 0;
-    for (s = 0; s < SHAPES; s = s + 1) begin
-      if (shape == s[1:0]) begin
-        depth = DEPTH_MIN + s;
-        for (j = 0; j < LEAVES; j = j + 1) begin
-          leaf_heap = (1 << depth) + (j % (1 << depth));
-          for (k = 1; k <= depth; k = k + 1) begin
-            if (((leaf_heap >> (k - 1)) % 2) == 0) begin
-              clear[j] = clear[j] | right_any[((j>>depth)<<depth)+(leaf_heap>>k)];
-            end
+      wire kill;
+
+      if (gl == 1) begin : g_top
+        assign kill = 1'b0;
+      end else begin : g_below
+        localparam integer PARENT = gl / 2;
+        localparam integer PARENT_LEVEL = LEVEL - 1;
+
+        wire [CODES-1:0] right_by_shape;
+
+        for (gs = 0; gs < CODES; gs = gs + 1) begin : g_shape
+          localparam integer DEPTH = DEPTH_MIN + gs;
+          localparam integer TOP = POS_W - DEPTH;
+          localparam integer BELOW = PARENT_LEVEL - TOP;
+
+          if (gs >= SHAPES || BELOW < 0 || gl % 2 == 1) begin : g_none
+            assign right_by_shape[gs] = 1'b0;
+          end else begin : g_left
+            localparam integer TREE = (PARENT >> BELOW) - (1 << TOP);
+            localparam integer POS = (TREE << DEPTH) + (1 << BELOW) + (PARENT % (1 << BELOW));
+            assign right_by_shape[gs] = right_any[POS];
           end
         end
+
+        assign kill = g_node[PARENT].kill | right_by_shape[shape];
+      end
+
+      if (gl >= LEAVES) begin : g_leaf
+        assign upd_clear[gl-LEAVES] = kill;
       end
     end
-  end
-
-  assign upd_clear = clear;
+  endgenerate
 
 endmodule

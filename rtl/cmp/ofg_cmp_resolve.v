@@ -23,119 +23,135 @@ module ofg_cmp_resolve (
   localparam integer LEAVES = 1 << POS_W;
   localparam integer SHAPES = POS_W - DEPTH_MIN + 1;
   localparam integer TREES = 1 << (POS_W - DEPTH_MIN);
+  localparam integer CODES = 4;
 
   input wire [1:0] shape;
   input wire [LEAVES-1:0] alive;
   input wire [LEAVES-1:0] evaluated;
-  output reg [TREES-1:0] resolved;
-  output reg [TREES*POS_W-1:0] exit_leaf;
-  output reg [TREES-1:0] exit_mem;
-  output reg all_evaluated;
+  output wire [TREES-1:0] resolved;
+  output wire [TREES*POS_W-1:0] exit_leaf;
+  output wire [TREES-1:0] exit_mem;
+  output wire all_evaluated;
 
-  function integer level_of;
-    input integer node;
-    integer n;
+  // group positions that hold no node (heap 0) for a tree depth
+  function [LEAVES-1:0] empty_mask;
+    input integer depth;
+    integer p;
     begin
-      level_of = 0;
-      for (n = node; n > 1; n = n >> 1) begin
-        level_of = level_of + 1;
+      for (p = 0; p < LEAVES; p = p + 1) begin
+        empty_mask[p] = (p % (1 << depth)) == 0;
       end
     end
   endfunction
+
+  genvar v;
+  genvar s;
+  genvar t;
 
   // ==========================================================================
   // Evaluated bits in group heap order
   // ==========================================================================
   // Every shape places its trees as the subtrees of one complete tree of
   // depth POS_W over the group, so the search below is shape-independent.
-  // Nodes above the tree roots of a shape read as evaluated and are never
-  // used as a root.
-  reg [LEAVES-1:0] heap_eval;
-  integer s;
-  integer v;
-  integer level;
-  integer local_level;
-  integer top;
-  integer depth;
+  // Nodes above the tree roots of a shape read as evaluated.
+  wire [LEAVES-1:1] heap_eval;
+  wire [ CODES-1:0] all_by_shape;
 
-  always @(*) begin
-    heap_eval     = {LEAVES{1'b1}};
-    all_evaluated = 1'b0;
-    depth         = 0;
-    top           = 0;
-    level         = 0;
-    local_level   = 0;
-    for (s = 0; s < SHAPES; s = s + 1) begin
-      if (shape == s[1:0]) begin
-        depth = DEPTH_MIN + s;
-        top   = POS_W - depth;
-        for (v = 1; v < LEAVES; v = v + 1) begin
-          level = level_of(v);
-          local_level = level - top;
-          if (level >= top) begin
-            heap_eval[v] = evaluated[(((v >> local_level) - (1 << top)) << depth) +
-                                     (1 << local_level) + (v % (1 << local_level))];
-          end
+  generate
+    for (v = 1; v < LEAVES; v = v + 1) begin : g_heap
+      localparam integer LEVEL = $clog2(v + 1) - 1;
+
+      wire [CODES-1:0] by_shape;
+
+      for (s = 0; s < CODES; s = s + 1) begin : g_shape
+        localparam integer DEPTH = DEPTH_MIN + s;
+        localparam integer TOP = POS_W - DEPTH;
+        localparam integer BELOW = LEVEL - TOP;
+
+        if (s >= SHAPES || BELOW < 0) begin : g_above
+          assign by_shape[s] = 1'b1;
+        end else begin : g_node
+          localparam integer TREE = (v >> BELOW) - (1 << TOP);
+          localparam integer POS = (TREE << DEPTH) + (1 << BELOW) + (v % (1 << BELOW));
+          assign by_shape[s] = evaluated[POS];
         end
-        all_evaluated = &heap_eval[LEAVES-1:1];
+      end
+
+      assign heap_eval[v] = by_shape[shape];
+    end
+
+    for (s = 0; s < CODES; s = s + 1) begin : g_all
+      if (s < SHAPES) begin : g_used
+        localparam [LEAVES-1:0] EMPTY = empty_mask(DEPTH_MIN + s);
+        assign all_by_shape[s] = &(evaluated | EMPTY);
+      end else begin : g_unused
+        assign all_by_shape[s] = 1'b0;
       end
     end
-  end
+  endgenerate
+
+  assign all_evaluated = all_by_shape[shape];
 
   // ==========================================================================
   // Leftmost alive leaf and path check
   // ==========================================================================
   // A subtree resolves when its root is evaluated and the child holding its
-  // leftmost alive leaf resolves. Leaves resolve trivially.
-  reg [2*LEAVES-1:1] any_alive;
-  reg [2*LEAVES-1:1] path_done;
-  reg [2*LEAVES*POS_W-1:POS_W] leftmost;
+  // leftmost alive leaf resolves. Leaves resolve trivially. With no alive
+  // leaf the search ends at the rightmost one.
+  generate
+    for (v = 1; v < 2 * LEAVES; v = v + 1) begin : g_node
+      // the top node's flag has no reader
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire             any_alive;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire             path_done;
+      wire [POS_W-1:0] leftmost;
 
-  always @(*) begin
-    for (v = 2 * LEAVES - 1; v >= 1; v = v - 1) begin
-      if (v >= LEAVES) begin
-        any_alive[v] = alive[v-LEAVES];
-        path_done[v] = 1'b1;
-        leftmost[v*POS_W+:POS_W] = v[POS_W-1:0];
-      end else if (any_alive[2*v]) begin
-        any_alive[v] = 1'b1;
-        path_done[v] = heap_eval[v] & path_done[2*v];
-        leftmost[v*POS_W+:POS_W] = leftmost[2*v*POS_W+:POS_W];
-      end else begin
-        any_alive[v] = any_alive[2*v+1];
-        path_done[v] = heap_eval[v] & path_done[2*v+1];
-        leftmost[v*POS_W+:POS_W] = leftmost[(2*v+1)*POS_W+:POS_W];
+      if (v >= LEAVES) begin : g_leaf
+        localparam integer LEAF = v - LEAVES;
+        assign any_alive = alive[v-LEAVES];
+        assign path_done = 1'b1;
+        assign leftmost  = LEAF[POS_W-1:0];
+      end else begin : g_inner
+        wire go_left = g_node[2*v].any_alive;
+        assign any_alive = go_left | g_node[2*v+1].any_alive;
+        assign path_done = heap_eval[v] &
+            (go_left ? g_node[2*v].path_done : g_node[2*v+1].path_done);
+        assign leftmost = go_left ? g_node[2*v].leftmost : g_node[2*v+1].leftmost;
       end
     end
-  end
+  endgenerate
 
   // ==========================================================================
   // Tree roots of the active shape
   // ==========================================================================
-  integer t;
-  integer count;
-  integer sel;
+  // Leaf memory is tree bit 0, or the leaf's top bit for a single tree.
+  generate
+    for (t = 0; t < TREES; t = t + 1) begin : g_tree
+      wire [      CODES-1:0] done_by_shape;
+      wire [      CODES-1:0] mem_by_shape;
+      wire [CODES*POS_W-1:0] leaf_by_shape;
 
-  always @(*) begin
-    resolved  = {TREES{1'b0}};
-    exit_leaf = {TREES * POS_W{1'b0}};
-    exit_mem  = {TREES{1'b0}};
-    count     = 0;
-    sel       = 0;
-    for (s = 0; s < SHAPES; s = s + 1) begin
-      if (shape == s[1:0]) begin
-        count = TREES >> s;
-        // leaf memory: tree bit 0, or the leaf's top bit for a single tree
-        sel   = (DEPTH_MIN + s < POS_W) ? DEPTH_MIN + s : POS_W - 1;
-        for (t = 0; t < TREES; t = t + 1) begin
-          if (t < count) begin
-            resolved[t] = path_done[count+t];
-            exit_leaf[t*POS_W+:POS_W] = leftmost[(count+t)*POS_W+:POS_W];
-            exit_mem[t] = leftmost[(count+t)*POS_W+sel];
-          end
+      for (s = 0; s < CODES; s = s + 1) begin : g_shape
+        localparam integer COUNT = TREES >> s;
+
+        if (s >= SHAPES || t >= COUNT) begin : g_none
+          assign done_by_shape[s] = 1'b0;
+          assign mem_by_shape[s] = 1'b0;
+          assign leaf_by_shape[s*POS_W+:POS_W] = {POS_W{1'b0}};
+        end else begin : g_root
+          localparam integer ROOT = COUNT + t;
+          localparam integer SEL = (DEPTH_MIN + s < POS_W) ? DEPTH_MIN + s : POS_W - 1;
+          assign done_by_shape[s] = g_node[ROOT].path_done;
+          assign mem_by_shape[s] = g_node[ROOT].leftmost[SEL];
+          assign leaf_by_shape[s*POS_W+:POS_W] = g_node[ROOT].leftmost;
         end
       end
+
+      assign resolved[t] = done_by_shape[shape];
+      assign exit_mem[t] = mem_by_shape[shape];
+      assign exit_leaf[t*POS_W+:POS_W] = leaf_by_shape[shape*POS_W+:POS_W];
     end
-  end
+  endgenerate
 
 endmodule

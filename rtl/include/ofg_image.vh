@@ -3,6 +3,9 @@
 // Profile image layout and loader result codes
 // ============================================================================
 
+// Every unit includes the whole table and uses part of it.
+/* verilator lint_off UNUSEDPARAM */
+
 // ----------------------------------------------------------------------------
 // Section byte offsets, every section 16-byte aligned
 // ----------------------------------------------------------------------------
@@ -85,3 +88,5 @@ localparam [7:0] OFG_LD_LEAVES       = 8'h19;
 localparam [7:0] OFG_LD_DELIVERY     = 8'h1A;
 localparam [7:0] OFG_LD_SLVERR       = 8'h1B;
 localparam [7:0] OFG_LD_DECERR       = 8'h1C;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -3,6 +3,9 @@
 // Shared widths, sizes and encodings of offing-gbdt
 // ============================================================================
 
+// Every unit includes the whole table and uses part of it.
+/* verilator lint_off UNUSEDPARAM */
+
 // ----------------------------------------------------------------------------
 // Message path
 // ----------------------------------------------------------------------------
@@ -160,3 +163,5 @@ localparam integer OFG_TRG_EV_GLOBAL = 4;
 localparam integer OFG_TRG_EV_BUSY   = 5;
 localparam integer OFG_TRG_EV_TABLE  = 6;
 localparam integer OFG_TRG_EV_CANCEL = 7;
+
+/* verilator lint_on UNUSEDPARAM */

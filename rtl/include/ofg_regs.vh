@@ -3,6 +3,9 @@
 // Register map, command descriptors and status codes
 // ============================================================================
 
+// Every unit includes the whole table and uses part of it.
+/* verilator lint_off UNUSEDPARAM */
+
 // ----------------------------------------------------------------------------
 // Register byte addresses
 // ----------------------------------------------------------------------------
@@ -84,3 +87,5 @@ localparam [7:0] OFG_ST_NO_PREVIOUS  = 8'h30;
 localparam [7:0] OFG_ST_MAP_FULL     = 8'h40;
 localparam [7:0] OFG_ST_NOT_MAPPED   = 8'h41;
 localparam [7:0] OFG_ST_REG_ARG      = 8'h50;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -84,7 +84,7 @@ class Ensemble:
         word = 0
         slots = self.rows[lb][row] if row < len(self.rows[lb]) else [(0, 0)] * LANES
         for lane, (pos, thr) in enumerate(slots):
-            word |= ((thr & 0xFFFF) | (pos << 16)) << (23 * lane)
+            word |= ((thr & 0xFFFF) | (pos << 16)) << (32 * lane)
         return word
 
     def exit_leaf(self, group, tree, values):
