@@ -12,7 +12,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
-FIELDS = ["id", "unit", "file", "kind", "old", "new", "test", "note"]
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "note"]
 
 # one-line fault operators, tried in this order
 OPERATORS = [
@@ -95,12 +95,12 @@ def main():
         while source:
             path, number, text = source.pop(0)
             if (str(path), text.strip()) not in taken:
-                picks.append((path, text, "control" if CONTROL.search(text) else "data"))
+                picks.append((path, number, text, "control" if CONTROL.search(text) else "data"))
                 break
 
     next_id = len(rows) + 1
-    for path, text, kind in picks:
-        rows.append(dict(id=f"M{next_id:02d}", unit=args.unit, file=str(path), kind=kind,
+    for path, number, text, kind in picks:
+        rows.append(dict(id=f"M{next_id:02d}", unit=args.unit, file=str(path), line=number, kind=kind,
                          old=text.strip(), new=mutate(text).strip(), test=args.test,
                          note="deliberate test bug"))
         next_id += 1

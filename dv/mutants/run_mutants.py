@@ -40,11 +40,14 @@ def run_one(row, build_root, timeout):
 
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
+    # the drawn line may have moved, so the nearest copy of its text is taken
     hits = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-    if len(hits) != 1:
-        return row, False, f"line not found exactly once ({len(hits)})"
-    line = lines[hits[0]]
-    lines[hits[0]] = line[: len(line) - len(line.lstrip())] + row["new"] + "\n"
+    if not hits:
+        return row, False, "line gone"
+    drawn = int(row.get("line") or 0) - 1
+    hit = min(hits, key=lambda index: abs(index - drawn))
+    line = lines[hit]
+    lines[hit] = line[: len(line) - len(line.lstrip())] + row["new"] + "\n"
     target.write_text("".join(lines))
 
     suite, _, module = row["test"].partition(".")
@@ -86,16 +89,28 @@ def main():
     if waiting:
         print("units whose mutants wait for their own tests to pass: " + " ".join(waiting))
 
+    waived = {}
+    waiver_file = HERE / "waivers.tsv"
+    if waiver_file.exists():
+        with open(waiver_file) as handle:
+            waived = {row["id"]: row["reason"] for row in csv.DictReader(handle, delimiter="\t")}
+    if len(waived) > 2:
+        print(f"FAIL   waivers: {len(waived)} waived mutants, at most 2 allowed")
+
     build_root = Path(args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, killed, note in pool.map(lambda r: run_one(r, build_root, args.timeout),
                                           active):
+            if not killed and row["id"] in waived and len(waived) <= 2:
+                killed = True
+                note = f"{note}, waived: {waived[row['id']]}"
             state = "PASS" if killed else "FAIL"
             passed += killed
             failed += not killed
             print(f"{state:6} {row['id']} {row['unit']} {row['file']}: {note}")
+    failed += len(waived) > 2
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
