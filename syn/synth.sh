@@ -1,0 +1,116 @@
+#!/usr/bin/env bash
+# ============================================================================
+# synth.sh
+# ASAP7 synthesis and slow-corner timing of one top
+# ============================================================================
+
+set -euo pipefail
+
+out_dir=$(mkdir -p "${1:-build/synth}" && cd "${1:-build/synth}" && pwd)
+top=${2:-${SYNTH_TOP:-ofg_top}}
+root=$(cd "$(dirname "$0")/.." && pwd)
+flow_home=${FLOW_HOME:-/opt/orfs/flow}
+platform=$flow_home/platforms/asap7
+file_list=$root/rtl/$top.f
+
+if [[ ! -f $file_list ]]; then
+  echo "synth.sh: no file list $file_list" >&2
+  exit 1
+fi
+
+# ----------------------------------------------------------------------------
+# Libraries (slow corner, RVT)
+# ----------------------------------------------------------------------------
+lib_dir=$platform/lib/NLDM
+seq_lib=$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+cell_libs=(
+  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
+  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+  "$seq_lib"
+)
+macro_libs=()
+for macro in fakeram7_64x256 fakeram7_256x256 fakeram7_128x64 \
+  fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64; do
+  macro_libs+=("$lib_dir/$macro.lib")
+done
+
+# Cells the platform keeps out of synthesis
+dont_use=""
+for cell in '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'; do
+  dont_use+=" -dont_use $cell"
+done
+liberty_args=""
+for lib in "${cell_libs[@]}"; do
+  liberty_args+=" -liberty $lib"
+done
+
+sources=$("$root/syn/file_list.sh" "$top" | tr '\n' ' ')
+
+# ----------------------------------------------------------------------------
+# Yosys
+# ----------------------------------------------------------------------------
+cat >"$out_dir/abc.constr" <<EOF
+set_driving_cell BUFx2_ASAP7_75t_R
+set_load 3.898
+EOF
+
+cat >"$out_dir/synth.ys" <<EOF
+read_liberty -lib ${cell_libs[*]} ${macro_libs[*]}
+read_slang -DOFG_SYN_MACROS -DSYNTHESIS -I $root/rtl/include --ignore-assertions --top $top $sources
+hierarchy -check -top $top
+synth -top $top -flatten -noabc -extra-map $flow_home/platforms/common/lcu_kogge_stone.v
+opt -purge
+rename -wire
+dfflibmap -liberty $seq_lib $dont_use
+opt
+abc -script $flow_home/scripts/abc_speed.script -D 2560 -constr $out_dir/abc.constr $liberty_args $dont_use
+setundef -zero
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+splitnets -ports
+opt_clean -purge
+tee -o $out_dir/stat.txt stat $liberty_args
+write_verilog -noattr -noexpr -nohex -nodec $out_dir/$top.v
+EOF
+
+TMPDIR=/tmp yosys -q -l "$out_dir/yosys.log" -s "$out_dir/synth.ys"
+
+# ----------------------------------------------------------------------------
+# OpenSTA, slow corner
+# ----------------------------------------------------------------------------
+cat >"$out_dir/sta.tcl" <<EOF
+foreach lib [list ${cell_libs[*]} ${macro_libs[*]}] {
+  read_liberty \$lib
+}
+read_verilog $out_dir/$top.v
+link_design $top
+read_sdc $root/syn/pnr/constraints.sdc
+
+# The reset fans out to every flop and is buffered only in layout, so recovery,
+# removal and paths from the reset are left to make pnr.
+set sta_recovery_removal_checks_enabled 0
+set reset_sources [concat [get_ports rst_n] [get_cells -quiet u_rst_sync.*]]
+set_false_path -from \$reset_sources
+
+report_checks -path_delay max -group_path_count 10 -fields {fanout slew cap} -digits 1
+report_checks -path_delay min -group_path_count 3 -digits 1
+report_tns -digits 1
+report_wns -digits 1
+report_worst_slack -max -digits 1
+report_worst_slack -min -digits 1
+exit
+EOF
+
+sta -no_init -exit "$out_dir/sta.tcl" >"$out_dir/timing.rpt" 2>&1 || {
+  tail -20 "$out_dir/timing.rpt" >&2
+  exit 1
+}
+
+# ----------------------------------------------------------------------------
+# Summary
+# ----------------------------------------------------------------------------
+cells=$(awk '/ cells$/ { count = $1 } END { print count }' "$out_dir/stat.txt")
+macros=$(awk '$3 ~ /^fake/ { count += $1 } END { print count + 0 }' "$out_dir/stat.txt")
+echo "top $top: $cells cells ($macros macros)"
+grep -E '^(wns|tns|worst slack)' "$out_dir/timing.rpt"
