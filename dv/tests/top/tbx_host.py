@@ -1,0 +1,207 @@
+# ============================================================================
+# tbx_host.py
+# Counters, bank flags, raw commands and AXI error injection
+# ============================================================================
+
+from dataclasses import dataclass
+
+from cocotbext.axi.constants import AxiResp
+
+from ofgmodel import host
+from ofgmodel import params as p
+from ofgmodel.engine import Bank
+from ofgmodel.ensemble import shape_trees
+
+COUNTER_NAMES = {
+    0: "frames", 1: "bad_fcs", 2: "error_char", 3: "length", 4: "header", 5: "filter",
+    6: "admit_drop", 7: "admitted", 8: "started", 9: "unknown", 10: "aborted",
+    11: "no_bank", 12: "zero_prefix", 13: "framed", 14: "spill", 15: "stalled",
+    16: "triggers", 17: "sup_halted", 18: "sup_disabled", 19: "sup_group", 20: "sup_global",
+    21: "sup_busy", 22: "sup_table", 23: "cancels",
+}
+
+
+# ----------------------------------------------------------------------------
+# Statistics counters
+# ----------------------------------------------------------------------------
+async def read_counters(tb, indices=None):
+    indices = sorted(COUNTER_NAMES) if indices is None else indices
+    values = {}
+    for index in indices:
+        values[index], _resp = await tb.read(p.OFG_REG_STATS + 4 * index)
+    return values
+
+
+def counter_delta(before, after):
+    return {index: (after[index] - before[index]) & 0xFFFF_FFFF for index in after}
+
+
+def describe(delta):
+    return " ".join(f"{COUNTER_NAMES.get(index, index)}={value}"
+                    for index, value in sorted(delta.items()) if value)
+
+
+# ----------------------------------------------------------------------------
+# Bank and engine registers
+# ----------------------------------------------------------------------------
+@dataclass
+class BankFlags:
+    clean: bool
+    canary: bool
+    active: bool
+    draining: bool
+    loading: bool
+    intact: bool
+
+    @classmethod
+    def decode(cls, byte):
+        return cls(*(bool((byte >> bit) & 1) for bit in range(6)))
+
+
+async def bank_flags(tb, bank):
+    word, _resp = await tb.read(p.OFG_REG_BANKS)
+    return BankFlags.decode((word >> (8 * bank)) & 0xFF)
+
+
+async def engine_word(tb):
+    word, _resp = await tb.read(p.OFG_REG_ENGINE)
+    return {"halted": word & 1, "valid": (word >> 1) & 1, "bank": (word >> 2) & 1,
+            "armed": (word >> 3) & 1, "epoch": word >> 16}
+
+
+# ----------------------------------------------------------------------------
+# Commands whose outcome the model cannot give
+# ----------------------------------------------------------------------------
+async def stage(tb, words):
+    for index, word in enumerate(words):
+        await tb.write(p.OFG_REG_DESC0 + 4 * index, word)
+
+
+async def ring(tb):
+    return await tb.write(p.OFG_REG_DOORBELL, 1)
+
+
+async def load_expect(tb, bank, image, expected, address=None, length=None, crc=None):
+    """mdl_load with the status code given by the test."""
+    from ofgmodel.image import image_crc
+
+    length = len(image) if length is None else length
+    crc = image_crc(image) if crc is None else crc
+    if address is None:
+        address = load_address(tb)
+    tb.ram.write(address, image)
+    tag = tb.next_tag()
+    status = await tb.command(host.mdl_load(tag, bank, address, length, crc), expected,
+                              p.OFG_OP_MDL_LOAD)
+    return status
+
+
+def load_address(tb):
+    from ofgtb import IMAGE_BASE, IMAGE_STRIDE
+
+    address = IMAGE_BASE + IMAGE_STRIDE * tb.image_slot
+    tb.image_slot = (tb.image_slot + 1) % 8
+    return address
+
+
+def model_load_failed(model, bank):
+    """Model state after a load that ended with an error."""
+    model.banks[bank] = Bank()
+    if model.previous == bank:
+        model.previous = None
+
+
+# ----------------------------------------------------------------------------
+# Host memory returning error responses
+# ----------------------------------------------------------------------------
+class ErrorWindow:
+    """Read responses of one address range replaced by SLVERR or DECERR.
+
+    The RAM model only knows SLVERR (from an exception in its read hook), so
+    the response is rewritten on its way into the R channel instead.
+    """
+
+    def __init__(self, ram, start, end, response):
+        self.read_if = ram.read_if
+        self.start = start
+        self.end = end
+        self.response = response
+        self.hits = 0
+        self._flag = False
+        self._read = self.read_if._read
+        self._send = self.read_if.r_channel.send
+        self.read_if._read = self._hooked_read
+        self.read_if.r_channel.send = self._hooked_send
+
+    async def _hooked_read(self, address, length):
+        self._flag = self.start <= address < self.end
+        return await self._read(address, length)
+
+    async def _hooked_send(self, transaction):
+        if self._flag:
+            transaction.rresp = int(self.response)
+            self.hits += 1
+            self._flag = False
+        return await self._send(transaction)
+
+    def remove(self):
+        self.read_if._read = self._read
+        self.read_if.r_channel.send = self._send
+
+
+SLVERR = AxiResp.SLVERR
+DECERR = AxiResp.DECERR
+
+
+# ----------------------------------------------------------------------------
+# Measured figures
+# ----------------------------------------------------------------------------
+def latency_limit(shape):
+    return 16 if shape_trees(shape) <= 32 else 20
+
+
+def measure(tb, name, **fields):
+    text = " ".join(f"{key}={value}" for key, value in fields.items())
+    line = f"MEASURE {name} {text}"
+    tb.log.info(line)
+    print(line, flush=True)
+    return line
+
+
+# ----------------------------------------------------------------------------
+# Setups
+# ----------------------------------------------------------------------------
+GLOBAL_REGULATOR = 64
+STATUS_BATCH = 12
+
+
+async def open_groups(tb, groups):
+    """Open the global regulator and only the listed groups.
+
+    Opening all 65 regulators costs several thousand cycles of register
+    traffic, which dominates short tests on the full design.
+    """
+    indices = sorted(set(groups)) + [GLOBAL_REGULATOR]
+    for start in range(0, len(indices), STATUS_BATCH):
+        tags = [await tb.reg_set(index, 255, 255, 255, wait=False)
+                for index in indices[start:start + STATUS_BATCH]]
+        for tag in tags:
+            status = await tb.wait_status(tag)
+            assert status.code == p.OFG_ST_OK, f"reg_set tag {tag}: code {status.code:#04x}"
+
+
+async def engine_light(tb, profile, keys, bank=0):
+    """Load and commit a profile and map keys to slots 1.. in groups 0.., as
+    engine_with does, opening only the regulators those groups use."""
+    await tb.load(bank, profile)
+    await open_groups(tb, [slot % 64 for slot in range(len(keys))])
+    for slot, key in enumerate(keys):
+        await tb.inst_map(key, slot + 1, slot % 64)
+    await tb.commit(bank)
+
+
+async def first_switch(tb, profile, keys, seq=0x10):
+    """Send one datagram so the commit armed by the setup takes effect."""
+    tb.send(tb.datagram(seq, tb.bodies(profile, list(keys)[:2])))
+    await tb.drain(100)
+    await tb.check_deferred()

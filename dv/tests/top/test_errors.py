@@ -1,0 +1,135 @@
+# ============================================================================
+# test_errors.py
+# Frame errors, header errors and filters
+# ============================================================================
+
+import cocotb
+
+from ofgmodel.feed import build_payload
+from ofgmodel.frames import no_padding_fcs, truncated, udp_frame, with_fcs
+from ofgmodel.profiles import all_buy_profile
+from ofgtb import Testbench
+
+KEYS = [0x0000_1000 + index for index in range(8)]
+UNKNOWN_TYPE = 0x7F
+
+
+def long_unknown_body(tb, length=200):
+    body = bytearray(tb.rng.getrandbits(8) for _ in range(length))
+    body[tb.model.feed.type_offset] = UNKNOWN_TYPE
+    return bytes(body)
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def test_bad_fcs_after_trigger(dut):
+    tb = Testbench(dut, seed=21)
+    await tb.start()
+    profile = all_buy_profile(3, seed=21)
+    await tb.engine_with(profile, KEYS)
+    rx = tb.model.rx
+    seq = 500
+
+    # the long unknown-type message keeps the frame open well after the trigger
+    for corrupt in (False, True, True, False):
+        bodies = tb.bodies(profile, [KEYS[0], KEYS[1]]) + [long_unknown_body(tb)]
+        tb.send(tb.datagram(seq, bodies, corrupt=corrupt))
+        seq += 3
+
+    # trigger from the frame's last message, decided on the full score
+    for corrupt in (True, False):
+        tb.send(tb.datagram(seq, tb.bodies(profile, [KEYS[2]]), corrupt=corrupt))
+        seq += 1
+
+    # error character in the tail behind a zero prefix
+    payload = build_payload(seq, tb.bodies(profile, [KEYS[3], KEYS[4]]), tb.model.feed,
+                            tail=bytes(2) + bytes(40))
+    frame = with_fcs(udp_frame(payload, rx))
+    tb.send(frame, error_at=len(frame) - 20)
+    seq += 2
+    await tb.drain()
+
+    cancelled = [entry for entry in tb.board.triggers.values()
+                 if entry.closed is not None and entry.closed.kind == 3]
+    assert len(cancelled) >= 5, f"{len(cancelled)} cancels"
+    await tb.finish()
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def test_frame_and_header_errors(dut):
+    tb = Testbench(dut, seed=22)
+    await tb.start()
+    profile = all_buy_profile(2, seed=22)
+    await tb.engine_with(profile, KEYS)
+    rx = tb.model.rx
+    seq = 0x7000
+
+    def payload(count):
+        nonlocal seq
+        data = build_payload(seq, tb.bodies(profile, [tb.rng.choice(KEYS) for _ in range(count)]),
+                             tb.model.feed)
+        seq += count
+        return data
+
+    tb.send(with_fcs(udp_frame(payload(3), rx)), note="good")
+    tb.send(with_fcs(udp_frame(payload(3), rx, vlan=100)), note="tagged")
+    tb.send(with_fcs(udp_frame(payload(3), rx, chksum=0x1234)), note="ip checksum")
+    tb.send(with_fcs(udp_frame(payload(3), rx, flags="MF")), note="fragment")
+    tb.send(with_fcs(udp_frame(payload(3), rx, frag=8)), note="fragment offset")
+    tb.send(with_fcs(udp_frame(payload(3), rx, proto=6, udp=False)), note="not udp")
+    tb.send(with_fcs(udp_frame(payload(3), rx, port=rx.udp_port + 1)), note="port")
+    tb.send(with_fcs(udp_frame(payload(3), rx, group="239.9.9.9")), note="group")
+    tb.send(with_fcs(udp_frame(payload(3), rx, version=6)), note="version")
+    tb.send(no_padding_fcs(udp_frame(payload(0), rx)), note="runt")
+    tb.send(with_fcs(udp_frame(payload(3), rx)), note="good")
+
+    # oversize: 1,519 bytes on the wire without the tag
+    oversize = build_payload(seq, tb.bodies(profile, [KEYS[1]] * 40), tb.model.feed)
+    seq += 40
+    oversize += bytes(1473 - len(oversize))
+    tb.send(with_fcs(udp_frame(oversize, rx)), note="oversize")
+
+    # frame ends before the IP total length: last message cut, frame bad
+    cut = build_payload(seq, tb.bodies(profile, [KEYS[2]] * 6), tb.model.feed)
+    seq += 6
+    tb.send(truncated(with_fcs(udp_frame(cut, rx)), 20), note="cut short")
+    tb.send(with_fcs(udp_frame(payload(4), rx)), lane4=True, note="good, lane 4")
+    await tb.drain()
+
+    dropped = [result for result in tb.frame_results if result.drop]
+    assert len(dropped) == 7, [result.drop for result in tb.frame_results]
+    for result in dropped:
+        for message in result.messages:
+            assert message.key not in tb.board.triggers
+    await tb.finish()
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def test_message_framing(dut):
+    tb = Testbench(dut, seed=23)
+    await tb.start()
+    profile = all_buy_profile(1, seed=23)
+    await tb.engine_with(profile, KEYS)
+    rx = tb.model.rx
+    seq = 0x9000
+
+    # zero prefix ends the messages, unknown types, messages cut by the datagram end
+    bodies = tb.bodies(profile, KEYS[:3])
+    tail = bytes(2) + b"\x00\x20" + bytes(32)
+    tb.send(with_fcs(udp_frame(build_payload(seq, bodies, tb.model.feed, tail=tail), rx)))
+    seq += 3
+    bodies = tb.bodies(profile, KEYS[3:5]) + [long_unknown_body(tb, 30)] + tb.bodies(profile, KEYS[5:6])
+    tb.send(tb.datagram(seq, bodies))
+    seq += 4
+    bodies = tb.bodies(profile, KEYS[:2])
+    cut = build_payload(seq, bodies, tb.model.feed)[:-10]
+    tb.send(with_fcs(udp_frame(cut, rx)))
+    seq += 2
+
+    # varied message lengths straddling receive words
+    for length in (32, 33, 37, 40, 47, 63):
+        keys = [tb.rng.choice(KEYS) for _ in range(5)]
+        bodies = tb.bodies(profile, keys, length=length)
+        tb.send(tb.datagram(seq, bodies))
+        seq += 5
+    await tb.drain()
+    await tb.finish()

@@ -1,0 +1,314 @@
+# ============================================================================
+# test_mdl_load.py
+# Loads under traffic, refusals, image errors and AXI error responses
+# ============================================================================
+
+import struct
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from ofgmodel import host
+from ofgmodel import params as p
+from ofgmodel.corrupt import bad_images
+from ofgmodel.feed import FeedConfig, build_payload
+from ofgmodel.frames import udp_frame, with_fcs
+from ofgmodel.image import ROWS, build_image, image_crc
+from ofgmodel.profile import MessageType
+from ofgmodel.profiles import all_buy_profile, throughput_profile
+from ofgtb import Testbench
+from tbx_host import (DECERR, SLVERR, ErrorWindow, bank_flags, counter_delta, engine_light,
+                      first_switch, load_address, load_expect, measure, model_load_failed,
+                      open_groups, read_counters, ring, stage)
+from tbx_profiles import make_profile, single_bank_placement, spread_ensemble, tiled_fields
+
+KEYS = [0x00B0_0000 + index for index in range(8)]
+PAYLOAD = 1472
+MESSAGES = 42
+
+
+# ----------------------------------------------------------------------------
+# Line-rate traffic
+# ----------------------------------------------------------------------------
+class LineRate:
+    """Back-to-back 1,500-byte datagrams of 42 messages until stopped."""
+
+    def __init__(self, tb, profile, seq):
+        self.tb = tb
+        self.profile = profile
+        self.seq = seq
+        self.sent = 0
+        self.running = True
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        tb = self.tb
+        while self.running:
+            if tb.xgmii.queue_occupancy_frames < 2:
+                keys = [tb.rng.choice(KEYS) for _ in range(MESSAGES)]
+                payload = build_payload(self.seq, tb.bodies(self.profile, keys), tb.model.feed)
+                payload += bytes(PAYLOAD - len(payload))
+                tb.send(with_fcs(udp_frame(payload, tb.model.rx)))
+                self.seq += MESSAGES
+                self.sent += 1
+            await RisingEdge(tb.dut.clk)
+
+    async def stop(self):
+        self.running = False
+        await self.task
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_load_under_line_rate(dut):
+    tb = Testbench(dut, seed=451)
+    tb.model.feed = FeedConfig(header_length=20)
+    await tb.start()
+    first = throughput_profile(seed=451)
+    second = throughput_profile(seed=452)
+    await engine_light(tb, first, KEYS)
+    before = await read_counters(tb)
+
+    traffic = LineRate(tb, first, 0x1000)
+    await tb.wait_until(lambda: len(tb.frame_results) >= 2, 2000, "traffic")
+    image, _placement = build_image(second)
+    address = load_address(tb)
+    tb.ram.write(address, image)
+    expected = tb.model.load(1, image)
+    tag = tb.next_tag()
+    started = tb.cycle
+    await tb.doorbell(host.mdl_load(tag, 1, address, len(image), image_crc(image)))
+    status = await tb.wait_status(tag, cycles=400_000)
+    took = tb.cycle - started
+    await traffic.stop()
+    await tb.drain()
+    delta = counter_delta(before, await read_counters(tb))
+    measure(tb, "load_under_traffic", cycles=took, datagrams=traffic.sent,
+            admit_drops=delta[6])
+    assert status.code == expected, f"load status {status.code:#04x}"
+    assert delta[6] == 0, f"{delta[6]} datagrams dropped by admission during the load"
+    assert delta[7] == traffic.sent, f"{delta[7]} of {traffic.sent} datagrams admitted"
+    assert (await bank_flags(tb, 1)).clean, "bank 1 not clean after its load"
+
+    # the new bank serves traffic after the commit
+    await tb.commit(1)
+    for index in range(2):
+        tb.send(tb.datagram(0x9000 + 42 * index, tb.bodies(second, KEYS * 5)))
+    await tb.drain()
+    await tb.check_deferred()
+    await tb.finish()
+
+
+# ============================================================================
+# Refusals: active, armed and draining banks
+# ============================================================================
+SLOW_TYPE = 0x5A
+SLOW_FIELDS = 32
+
+
+def slow_profile(seed):
+    """32 one-byte fields, every node of a group in one lane bank, no key."""
+    fields, _end = tiled_fields(1, [dict(width=1, feature=feature)
+                                    for feature in range(SLOW_FIELDS)])
+    ensemble = spread_ensemble(3, seed, list(range(SLOW_FIELDS)))
+    return make_profile(ensemble, [MessageType(SLOW_TYPE, fields)])
+
+
+async def wait_draining(tb, bank, cycles):
+    for _ in range(cycles):
+        if (await bank_flags(tb, bank)).draining:
+            return True
+    return False
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_load_refused_active_armed_draining(dut):
+    tb = Testbench(dut, seed=452)
+    await tb.start()
+    slow = slow_profile(452)
+    normal = all_buy_profile(3, seed=453)
+    slow_image, _placement = build_image(slow, single_bank_placement(slow.ensemble))
+    await tb.load(1, normal)
+    await tb.load(0, image=slow_image)
+    await open_groups(tb, range(len(KEYS)))
+    for slot, key in enumerate(KEYS):
+        await tb.inst_map(key, slot + 1, slot)
+    await tb.commit(0)
+    await first_switch(tb, slow, KEYS)
+
+    # the active bank refuses a load and a second commit
+    await tb.load(0, image=slow_image)
+    await tb.commit(0)
+    flags = await bank_flags(tb, 0)
+    assert flags.active and flags.clean, f"bank 0 after refusals: {flags}"
+
+    # an armed commit refuses loads into either bank
+    seq = 0x4000
+    await tb.commit(1, at_seq=seq + 20)
+    await tb.load(1, normal)
+    await tb.load(0, image=slow_image)
+
+    # twenty slow messages on bank 0, the switch at the twenty-first
+    bodies = [bytes([SLOW_TYPE]) + bytes(tb.rng.getrandbits(8) for _ in range(SLOW_FIELDS))
+              for _ in range(20)]
+    bodies += tb.bodies(normal, [tb.rng.choice(KEYS) for _ in range(20)])
+    address = load_address(tb)
+    tb.ram.write(address, slow_image)
+    load_tag = tb.next_tag()
+    await stage(tb, host.mdl_load(load_tag, 0, address, len(slow_image), image_crc(slow_image)))
+    tb.send(tb.datagram(seq, bodies))
+    seen = await wait_draining(tb, 0, 2000)
+    assert seen, "setup: bank 0 never seen draining"
+    await ring(tb)
+    still = (await bank_flags(tb, 0)).draining
+    status = await tb.wait_status(load_tag)
+    tb.log.info("load rung while draining (still draining after the doorbell: %s): %#04x",
+                still, status.code)
+    assert status.code == p.OFG_ST_BUSY, f"load into a draining bank: status {status.code:#04x}"
+    await tb.drain()
+    await tb.check_deferred()
+
+    # drained: the load goes through
+    flags = await bank_flags(tb, 0)
+    assert not flags.draining and not flags.active, f"bank 0 after the drain: {flags}"
+    await tb.load(0, normal)
+    await tb.finish()
+
+
+# ============================================================================
+# Image errors and AXI error responses
+# ============================================================================
+async def refused_image(tb, bank, name, code, image, length=None, crc=None, address=None):
+    status = await load_expect(tb, bank, image, code, address=address, length=length, crc=crc)
+    model_load_failed(tb.model, bank)
+    flags = await bank_flags(tb, bank)
+    tb.log.info("%-22s status %#04x, bank %d clean=%d", name, status.code, bank, flags.clean)
+    assert not flags.clean, f"{name}: bank {bank} still clean"
+    tag = tb.next_tag()
+    await tb.command(host.mdl_commit(tag, bank, None, True), p.OFG_ST_NOT_CLEAN,
+                     p.OFG_OP_MDL_COMMIT)
+
+
+async def errors_setup(tb, seed):
+    profile = all_buy_profile(3, seed=seed)
+    await engine_light(tb, profile, KEYS)
+    await first_switch(tb, profile, KEYS)
+    await tb.load(1, profile)
+    assert (await bank_flags(tb, 1)).clean
+    return profile
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_load_range_errors(dut):
+    tb = Testbench(dut, seed=454)
+    await tb.start()
+    profile = await errors_setup(tb, 454)
+    image, _placement = build_image(profile)
+
+    # one fault per loader check, codes from the model
+    for fault in bad_images(image, profile):
+        await tb.load(1, image=fault.image, length=fault.length, crc=fault.crc)
+        flags = await bank_flags(tb, 1)
+        tb.log.info("%-22s bank 1 clean=%d", fault.name, flags.clean)
+        assert not flags.clean, f"{fault.name}: bank 1 still clean"
+        await tb.commit(1)
+    await tb.finish()
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_load_axi_errors(dut):
+    tb = Testbench(dut, seed=457)
+    await tb.start()
+    profile = await errors_setup(tb, 457)
+    image, _placement = build_image(profile)
+
+    # read errors, alone and ahead of a CRC error; length is checked before any read
+    for response, code in ((SLVERR, p.OFG_LD_SLVERR), (DECERR, p.OFG_LD_DECERR)):
+        for crc in (None, image_crc(image) ^ 1):
+            address = load_address(tb)
+            window = ErrorWindow(tb.ram, address + 0x8000, address + 0x8010, response)
+            await refused_image(tb, 1, f"{response.name} crc={'bad' if crc else 'good'}", code,
+                                image, crc=crc, address=address)
+            assert window.hits >= 1, "the error beat was never read"
+            window.remove()
+    address = load_address(tb)
+    window = ErrorWindow(tb.ram, address, address + len(image), SLVERR)
+    await refused_image(tb, 1, "length and SLVERR", p.OFG_LD_LENGTH, image,
+                        length=len(image) + 16, address=address)
+    assert window.hits == 0, f"{window.hits} beats read before the length check"
+    window.remove()
+
+    # a clean load still works and takes traffic
+    await tb.load(1, profile)
+    await tb.commit(1)
+    tb.send(tb.datagram(0x100, tb.bodies(profile, KEYS * 2)))
+    await tb.drain()
+    await tb.check_deferred()
+    await tb.finish()
+
+
+# ============================================================================
+# Image missing one node record
+# ============================================================================
+def record_offset(placement, group, position):
+    for bank in range(group * 4, group * 4 + 4):
+        for row, records in enumerate(placement.rows[bank]):
+            for lane, (record_position, _threshold) in enumerate(records):
+                if record_position == position:
+                    return bank, row, lane
+    raise ValueError(f"position {position:#x} not placed in group {group}")
+
+
+def node_offset(bank, row, lane):
+    return p.OFG_IMG_NODES + (bank * ROWS + row) * 32 + 4 * lane
+
+
+def with_record(image, offset, word):
+    data = bytearray(image)
+    struct.pack_into("<I", data, offset, word)
+    return bytes(data)
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_load_missing_node(dut):
+    tb = Testbench(dut, seed=455)
+    await tb.start()
+    active = all_buy_profile(3, seed=455)
+    await engine_light(tb, active, KEYS)
+    await first_switch(tb, active, KEYS)
+    pruned = all_buy_profile(0, seed=456)
+    image, placement = build_image(pruned)
+
+    # heap node 12 of tree 2 in group 3
+    position = (2 << 4) | 12
+    bank, row, lane = record_offset(placement, 3, position)
+    offset = node_offset(bank, row, lane)
+    (word,) = struct.unpack_from("<I", image, offset)
+    await tb.load(1, image=with_record(image, offset, 0))
+    await tb.commit(1)
+
+    # the same record twice in its group
+    spare = None
+    for other_bank in range(12, 16):
+        for other_row, records in enumerate(placement.rows[other_bank]):
+            if len(records) < 8 and (other_bank, other_row) != (bank, row):
+                spare = node_offset(other_bank, other_row, len(records))
+                break
+        if spare:
+            break
+    if spare is not None:
+        await tb.load(1, image=with_record(image, spare, word))
+        await tb.commit(1)
+
+    # reserved record bits set in a covered row
+    await tb.load(1, image=with_record(image, offset, word | (1 << 24)))
+    await tb.commit(1)
+
+    # the active bank keeps running, and the intact image loads clean
+    tb.send(tb.datagram(0x200, tb.bodies(active, KEYS * 2)))
+    await tb.drain()
+    await tb.load(1, image=image)
+    await tb.commit(1)
+    tb.send(tb.datagram(0x300, tb.bodies(pruned, KEYS * 2)))
+    await tb.drain()
+    await tb.check_deferred()
+    await tb.finish()

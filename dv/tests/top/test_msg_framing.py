@@ -1,0 +1,187 @@
+# ============================================================================
+# test_msg_framing.py
+# Message framing, feed header layouts, aborts and unknown types
+# ============================================================================
+
+import cocotb
+
+from ofgmodel import host
+from ofgmodel import params as p
+from ofgmodel.feed import FeedConfig, build_payload
+from ofgmodel.frames import udp_frame, with_fcs
+from ofgmodel.profiles import all_buy_profile
+from ofgtb import Testbench
+from tbx_host import counter_delta, describe, engine_light, read_counters
+from tbx_profiles import offset_profile
+
+KEYS = [0x0040_0000 + index for index in range(6)]
+UNKNOWN_TYPE = 0x7E
+
+
+def send_payload(tb, payload, lane4=False):
+    tb.send(with_fcs(udp_frame(payload, tb.model.rx)), lane4=lane4)
+
+
+def fake_body(tb, profile, key, length=32):
+    return tb.bodies(profile, [key], length=length)[0]
+
+
+async def set_feed(tb, feed):
+    await tb.traffic_idle(50)
+    tb.model.feed = feed
+    await tb.write(p.OFG_REG_FEED, host.feed_register(feed))
+
+
+# ============================================================================
+# Lengths across receive words and datagrams
+# ============================================================================
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_lengths_and_boundaries(dut):
+    tb = Testbench(dut, seed=331)
+    await tb.start()
+    profile = all_buy_profile(2, seed=331)
+    await engine_light(tb, profile, KEYS)
+    feed = tb.model.feed
+    seq = 0x1_0000
+
+    # every body length from 32 to 71, so prefixes start in every lane
+    lengths = list(range(32, 72))
+    tb.rng.shuffle(lengths)
+    while lengths:
+        chunk, lengths = lengths[:6], lengths[6:]
+        bodies = [fake_body(tb, profile, tb.rng.choice(KEYS), length) for length in chunk]
+        send_payload(tb, build_payload(seq, bodies, feed))
+        seq += len(bodies)
+
+    # datagram ends: exactly at a message, one byte of a prefix, a prefix with no body
+    bodies = [fake_body(tb, profile, key) for key in KEYS[:3]]
+    send_payload(tb, build_payload(seq, bodies, feed))
+    seq += 3
+    send_payload(tb, build_payload(seq, bodies, feed, tail=b"\x00"))
+    seq += 3
+    send_payload(tb, build_payload(seq, bodies, feed, tail=b"\x00\x20"))
+    seq += 4
+    send_payload(tb, build_payload(seq, bodies, feed, tail=b"\x00\x20\x41"))
+    seq += 4
+
+    # short datagrams back to back, one message each
+    for index in range(12):
+        send_payload(tb, build_payload(seq, [fake_body(tb, profile, KEYS[index % 6])], feed))
+        seq += 1
+    await tb.drain()
+    assert len(tb.board.triggers) == 40 + 12 + 12, f"{len(tb.board.triggers)} triggers"
+    await tb.finish()
+
+
+# ============================================================================
+# Zero prefixes, truncated messages and unknown types
+# ============================================================================
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_zero_prefix_truncation_unknown(dut):
+    tb = Testbench(dut, seed=332)
+    await tb.start()
+    profile = all_buy_profile(2, seed=332)
+    await engine_light(tb, profile, KEYS)
+    feed = tb.model.feed
+    seq = 0x2_0000
+    before = await read_counters(tb, [9, 10, 12])
+
+    def body(key, length=32):
+        return fake_body(tb, profile, key, length)
+
+    def framed(items):
+        data = b""
+        for item in items:
+            data += len(item).to_bytes(2, "big") + item
+        return data
+
+    # zero prefix, then a tail holding a complete mapped message
+    tail = b"\x00\x00" + framed([body(KEYS[0])])
+    send_payload(tb, build_payload(seq, [body(KEYS[1]), body(KEYS[2])], feed, tail=tail))
+    seq += 2
+
+    # zero prefix as the first message
+    send_payload(tb, build_payload(seq, [], feed, tail=b"\x00\x00" + framed([body(KEYS[3])])))
+
+    # prefix beyond the datagram end, with all template fields present
+    payload = build_payload(seq, [body(KEYS[4]), body(KEYS[5], 60)], feed, lengths=[None, 200])
+    send_payload(tb, payload)
+    seq += 2
+    payload = build_payload(seq, [body(KEYS[0]), body(KEYS[1])], feed, lengths=[None, 0xFFFF])
+    send_payload(tb, payload)
+    seq += 2
+
+    # prefix shorter than the template: aborted, framing goes on behind it
+    short = body(KEYS[2])[:20]
+    single = body(KEYS[3])[:1]
+    send_payload(tb, build_payload(seq, [body(KEYS[4]), short, body(KEYS[5]), single,
+                                         body(KEYS[0])], feed))
+    seq += 5
+
+    # unknown types, short and long, between mapped messages
+    unknown = bytearray(body(KEYS[1]))
+    unknown[feed.type_offset] = UNKNOWN_TYPE
+    long_unknown = bytearray(body(KEYS[2], 200))
+    long_unknown[feed.type_offset] = UNKNOWN_TYPE
+    items = [body(KEYS[3]), bytes(unknown), body(KEYS[4]), bytes(long_unknown), body(KEYS[5])]
+    send_payload(tb, build_payload(seq, items, feed))
+    seq += 5
+    await tb.drain()
+
+    expected = 2 + 0 + 1 + 1 + 3 + 3
+    assert len(tb.board.triggers) == expected, f"{len(tb.board.triggers)} triggers, {expected}"
+    delta = counter_delta(before, await read_counters(tb, [9, 10, 12]))
+    tb.log.info("counters: %s", describe(delta))
+    assert delta[9] == 2, f"unknown-type counter {delta[9]}, expected 2"
+    assert delta[10] == 4, f"aborted counter {delta[10]}, expected 4"
+    assert delta[12] == 2, f"zero-prefix counter {delta[12]}, expected 2"
+    await tb.finish()
+
+
+# ============================================================================
+# Feed header layouts and the type byte offset
+# ============================================================================
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_feed_header_layouts(dut):
+    tb = Testbench(dut, seed=333)
+    await tb.start()
+    profile = offset_profile(1, seed=333, type_offset=3)
+    tb.model.feed = FeedConfig(header_length=20, seq_offset=6, seq_width=8, type_offset=3)
+    await tb.configure()
+    await engine_light(tb, profile, KEYS)
+    before = await read_counters(tb, [7])
+
+    layouts = [
+        FeedConfig(header_length=20, seq_offset=6, seq_width=8, type_offset=3),
+        FeedConfig(header_length=9, seq_offset=5, seq_width=3, type_offset=3),
+        FeedConfig(header_length=8, seq_offset=0, seq_width=0, type_offset=3),
+        FeedConfig(header_length=4, seq_offset=1, seq_width=2, type_offset=3),
+    ]
+    triggers = 0
+    for feed in layouts:
+        await set_feed(tb, feed)
+        width = feed.seq_bytes
+        for start in (0xFFFF_FFFE, 0x0000_1234, 0x00FF_FFFD):
+            keys = [tb.rng.choice(KEYS) for _ in range(5)]
+            bodies = tb.bodies(profile, keys, length=tb.rng.randint(32, 40))
+
+            # a message too short for its type byte is aborted, the next one counts on
+            bodies.insert(2, bodies[2][:2])
+            payload = bytearray(build_payload(start, bodies, feed))
+            for index in range(feed.header_length):
+                if not feed.seq_offset <= index < feed.seq_offset + width:
+                    payload[index] = tb.rng.getrandbits(8)
+            if width > 4:
+                high = tb.rng.getrandbits(8 * (width - 4))
+                high_bytes = high.to_bytes(width - 4, "big")
+                payload[feed.seq_offset:feed.seq_offset + width - 4] = high_bytes
+            send_payload(tb, bytes(payload))
+            triggers += 5
+        await tb.drain(200)
+
+    delta = counter_delta(before, await read_counters(tb, [7]))
+    tb.log.info("counters: %s", describe(delta))
+    assert len(tb.board.triggers) == triggers, f"{len(tb.board.triggers)} triggers, {triggers}"
+    seqs = sorted({entry.trigger.seq for entry in tb.board.triggers.values()})
+    assert {0xFFFF_FFFF, 1} <= set(seqs), "sequence wrap not seen"
+    await tb.finish()
