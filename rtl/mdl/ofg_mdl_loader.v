@@ -216,7 +216,8 @@ module ofg_mdl_loader (
   reg types_bad;
   reg types_dup;
   integer ti;
-  integer tj;
+  integer ua;
+  integer ub;
 
   always @(*) begin
     types_bad = 1'b0;
@@ -230,10 +231,10 @@ module ofg_mdl_loader (
   // distinct codes, checked on the stored table at the template section
   always @(*) begin
     types_dup = 1'b0;
-    for (ti = 0; ti < OFG_TYPES; ti = ti + 1) begin
-      for (tj = ti + 1; tj < OFG_TYPES; tj = tj + 1) begin
-        if (type_entry_q[ti][OFG_TYPE_VALID_BIT] && type_entry_q[tj][OFG_TYPE_VALID_BIT] &&
-            (type_entry_q[ti][7:0] == type_entry_q[tj][7:0])) begin
+    for (ua = 0; ua < OFG_TYPES; ua = ua + 1) begin
+      for (ub = ua + 1; ub < OFG_TYPES; ub = ub + 1) begin
+        if (type_entry_q[ua][OFG_TYPE_VALID_BIT] && type_entry_q[ub][OFG_TYPE_VALID_BIT] &&
+            (type_entry_q[ua][7:0] == type_entry_q[ub][7:0])) begin
           types_dup = 1'b1;
         end
       end
