@@ -7,6 +7,7 @@
 import argparse
 import concurrent.futures
 import os
+import shutil
 import subprocess
 import sys
 import xml.etree.ElementTree as ET
@@ -88,8 +89,10 @@ def build(suite, sources, build_dir, log):
            + [f"{share}/lib/verilator/verilator.cpp"] + sources)
     with open(log, "w") as out:
         subprocess.run(cmd, stdout=out, stderr=subprocess.STDOUT, check=True)
-        subprocess.run(["make", "-j", str(BUILD_JOBS), "-C", str(build_dir), "-f", "Vtop.mk"],
-                       stdout=out, stderr=subprocess.STDOUT, check=True)
+        # ccache keeps the objects of unchanged modules across builds and mutants
+        objcache = ["OBJCACHE=ccache"] if shutil.which("ccache") else []
+        subprocess.run(["make", "-j", str(BUILD_JOBS), "-C", str(build_dir), "-f", "Vtop.mk"]
+                       + objcache, stdout=out, stderr=subprocess.STDOUT, check=True)
 
 
 def run_cocotb(suite, build_root, timeout, only_module=None):
@@ -112,32 +115,43 @@ def run_cocotb(suite, build_root, timeout, only_module=None):
         build(suite, sources, build_dir, log)
     except Exception as error:  # a build that fails fails every test in it
         return [(f"{name}::<build>", False, f"build failed: {error}")]
-    results = []
-    for module in modules:
-        xml = build_dir / f"results_{module}.xml"
-        if xml.exists():
-            xml.unlink()
-        env = dict(os.environ)
-        env["PYTHONPATH"] = os.pathsep.join(
-            [str(test_dir), str(ROOT / "dv"), env.get("PYTHONPATH", "")]
-        )
-        cmd = [
-            sys.executable, "-c",
-            "import sys; from cocotb_tools.runner import get_runner; "
-            "r = get_runner('verilator'); "
-            f"r.test(test_module={module!r}, hdl_toplevel={suite['toplevel']!r}, hdl_toplevel_lang='verilog', "
-            f"build_dir={str(build_dir)!r}, test_dir={str(test_dir)!r}, "
-            f"results_xml={str(xml)!r}, seed={SEED}, timescale=('1ns', '1ps'), "
-            f"plusargs=['+verilator+rand+reset+2', '+verilator+seed+{SEED % 100000}'])",
-        ]
-        try:
-            with open(build_root / f"{name}.{module}.log", "w") as out:
-                subprocess.run(cmd, env=env, stdout=out, stderr=subprocess.STDOUT,
-                               timeout=timeout, check=False)
-            results += junit_results(xml, f"{name}.{module}")
-        except subprocess.TimeoutExpired:
-            results.append((f"{name}.{module}::<timeout>", False, "wall-clock time-out"))
+
+    def one(module):
+        return run_module(suite, module, build_dir, build_root, test_dir, timeout)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=suite.get("parallel", 1)) as pool:
+        results = []
+        for outcome in pool.map(one, modules):
+            results += outcome
     return results
+
+
+def run_module(suite, module, build_dir, build_root, test_dir, timeout):
+    name = suite["name"]
+    xml = build_dir / f"results_{module}.xml"
+    if xml.exists():
+        xml.unlink()
+    env = dict(os.environ)
+    env["PYTHONPATH"] = os.pathsep.join(
+        [str(test_dir), str(ROOT / "dv"), str(ROOT / "dv" / "model"), env.get("PYTHONPATH", "")]
+    )
+    cmd = [
+        sys.executable, "-c",
+        "from cocotb_tools.runner import get_runner; "
+        "r = get_runner('verilator'); "
+        f"r.test(test_module={module!r}, hdl_toplevel={suite['toplevel']!r}, "
+        f"hdl_toplevel_lang='verilog', build_dir={str(build_dir)!r}, "
+        f"test_dir={str(test_dir)!r}, results_xml={str(xml)!r}, seed={SEED}, "
+        f"timescale=('1ns', '1ps'), "
+        f"plusargs=['+verilator+rand+reset+2', '+verilator+seed+{SEED % 100000}'])",
+    ]
+    try:
+        with open(build_root / f"{name}.{module}.log", "w") as out:
+            subprocess.run(cmd, env=env, stdout=out, stderr=subprocess.STDOUT,
+                           timeout=timeout, check=False)
+    except subprocess.TimeoutExpired:
+        return [(f"{name}.{module}::<timeout>", False, "wall-clock time-out")]
+    return junit_results(xml, f"{name}.{module}")
 
 
 def run_pytest(suite, build_root, timeout):
@@ -149,7 +163,8 @@ def run_pytest(suite, build_root, timeout):
     cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
            f"--junitxml={xml}", str(path)]
     env = dict(os.environ)
-    env["PYTHONPATH"] = os.pathsep.join([str(ROOT / "dv"), env.get("PYTHONPATH", "")])
+    env["PYTHONPATH"] = os.pathsep.join([str(ROOT / "dv"), str(ROOT / "dv" / "model"),
+                                         env.get("PYTHONPATH", "")])
     try:
         with open(build_root / f"pytest_{name}.log", "w") as out:
             subprocess.run(cmd, cwd=ROOT, env=env, stdout=out,

@@ -43,6 +43,7 @@ COCOTB_SUITES = [
         modules=[],
         parameters={},
         ports_only=True,
+        parallel=6,
     ),
 ]
 
