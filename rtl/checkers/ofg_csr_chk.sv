@@ -72,15 +72,15 @@ module ofg_csr_chk (
   // ==========================================================================
   // Command dispatch
   // ==========================================================================
-  // Commands are offered only to a ready unit, one unit per cycle.
+  // An offer that is not taken may be withdrawn, so only the handshake counts.
   a_mdl_offer :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_mdl_cmd_valid |-> mdl_csr_cmd_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) csr_mdl_cmd_valid |-> queue_count[4:0] != 5'd0);
 
   a_ist_offer :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_ist_cmd_valid |-> ist_csr_cmd_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) csr_ist_cmd_valid |-> queue_count[9:5] != 5'd0);
 
   a_trg_offer :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_trg_cmd_valid |-> trg_csr_cmd_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) csr_trg_cmd_valid |-> queue_count[14:10] != 5'd0);
 
   a_one_dispatch :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -111,9 +111,9 @@ module ofg_csr_chk (
       running_ist <= 0;
       running_trg <= 0;
     end else begin
-      running_mdl <= running_mdl + int'(csr_mdl_cmd_valid) - int'(mdl_csr_sts_valid && csr_mdl_sts_ready);
-      running_ist <= running_ist + int'(csr_ist_cmd_valid) - int'(ist_csr_sts_valid && csr_ist_sts_ready);
-      running_trg <= running_trg + int'(csr_trg_cmd_valid) - int'(trg_csr_sts_valid && csr_trg_sts_ready);
+      running_mdl <= running_mdl + int'(csr_mdl_cmd_valid && mdl_csr_cmd_ready) - int'(mdl_csr_sts_valid && csr_mdl_sts_ready);
+      running_ist <= running_ist + int'(csr_ist_cmd_valid && ist_csr_cmd_ready) - int'(ist_csr_sts_valid && csr_ist_sts_ready);
+      running_trg <= running_trg + int'(csr_trg_cmd_valid && trg_csr_cmd_ready) - int'(trg_csr_sts_valid && csr_trg_sts_ready);
     end
   end
 

@@ -126,19 +126,23 @@ module ofg_csr_cmd (
   // ==========================================================================
   // Per-unit queues and dispatch
   // ==========================================================================
-  // A command is offered only to a unit whose ready is high, so it is taken
-  // in the same cycle and never holds the shared descriptor bus.
+  // The offer register drives the descriptor bus and one unit's valid. An
+  // offer that is not taken is withdrawn and picked again, so a busy unit
+  // never holds the bus against the other units. The unit that takes an
+  // offer sits out the next pick because its queue head moves at that edge.
   wire [UNITS-1:0] queue_empty;
   wire [UNITS*SLOT_W-1:0] queue_head;
   wire [UNITS-1:0] unit_ready = {trg_csr_cmd_ready, ist_csr_cmd_ready, mdl_csr_cmd_ready};
   reg [1:0] cmd_first_q;
+  reg [UNITS-1:0] offer_q;
+  reg [SLOT_W-1:0] offer_slot_q;
+  reg [255:0] offer_desc_q;
 
-  wire [UNITS-1:0] dispatch = rr_pick(~queue_empty & unit_ready, cmd_first_q);
-  wire [SLOT_W-1:0] dispatch_slot = ({SLOT_W{dispatch[MDL]}} & queue_head[MDL*SLOT_W+:SLOT_W]) |
-                                    ({SLOT_W{dispatch[IST]}} & queue_head[IST*SLOT_W+:SLOT_W]) |
-                                    ({SLOT_W{dispatch[TRG]}} & queue_head[TRG*SLOT_W+:SLOT_W]);
-
-  wire [1:0] cmd_first_next = rr_next(dispatch);
+  wire [UNITS-1:0] taken = offer_q & unit_ready;
+  wire [UNITS-1:0] pick = rr_pick(~queue_empty & ~taken, cmd_first_q);
+  wire [SLOT_W-1:0] pick_slot = ({SLOT_W{pick[MDL]}} & queue_head[MDL*SLOT_W+:SLOT_W]) |
+                                ({SLOT_W{pick[IST]}} & queue_head[IST*SLOT_W+:SLOT_W]) |
+                                ({SLOT_W{pick[TRG]}} & queue_head[TRG*SLOT_W+:SLOT_W]);
 
   genvar u;
   generate
@@ -153,7 +157,7 @@ module ofg_csr_cmd (
           .rst_n    (rst_n),
           .push     (accept_unit[u]),
           .push_data(free_slot),
-          .pop      (dispatch[u]),
+          .pop      (taken[u]),
           .head     (queue_head[u*SLOT_W+:SLOT_W]),
           .empty    (queue_empty[u]),
           .full     (),
@@ -171,21 +175,27 @@ module ofg_csr_cmd (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_busy_q <= {SLOTS{1'b0}};
-      cmd_first_q <= 2'd0;
+      slot_busy_q  <= {SLOTS{1'b0}};
+      cmd_first_q  <= 2'd0;
+      offer_q      <= {UNITS{1'b0}};
+      offer_slot_q <= {SLOT_W{1'b0}};
+      offer_desc_q <= 256'd0;
     end else begin
-      slot_busy_q <= (slot_busy_q & ~({{(SLOTS - 1) {1'b0}}, |dispatch} << dispatch_slot)) |
+      slot_busy_q <= (slot_busy_q & ~({{(SLOTS - 1) {1'b0}}, |taken} << offer_slot_q)) |
                      ({{(SLOTS - 1) {1'b0}}, accept & !op_bad} << free_slot);
-      if (|dispatch) begin
-        cmd_first_q <= cmd_first_next;
+      offer_q <= pick;
+      if (|pick) begin
+        cmd_first_q  <= rr_next(pick);
+        offer_slot_q <= pick_slot;
+        offer_desc_q <= pool_q[pick_slot];
       end
     end
   end
 
-  assign csr_cmd_desc      = pool_q[dispatch_slot];
-  assign csr_mdl_cmd_valid = dispatch[MDL];
-  assign csr_ist_cmd_valid = dispatch[IST];
-  assign csr_trg_cmd_valid = dispatch[TRG];
+  assign csr_cmd_desc      = offer_desc_q;
+  assign csr_mdl_cmd_valid = offer_q[MDL];
+  assign csr_ist_cmd_valid = offer_q[IST];
+  assign csr_trg_cmd_valid = offer_q[TRG];
 
   // ==========================================================================
   // Status collection

@@ -318,6 +318,8 @@ module ofg_msg (
   wire [          POS_W-1:0] rec_end;
   wire [          SUM_W-1:0] rec_summary;
   wire                       ev_zero;
+  wire                       guess_bank;
+  wire [     OFG_TYPE_W-1:0] guess_type;
 
   ofg_msg_frame u_frame (
       .clk           (clk),
@@ -354,6 +356,8 @@ module ofg_msg (
       .rec_body      (rec_body),
       .rec_end       (rec_end),
       .rec_summary   (rec_summary),
+      .guess_bank    (guess_bank),
+      .guess_type    (guess_type),
       .word_done     (frame_done),
       .ev_zero       (ev_zero)
   );
@@ -410,8 +414,13 @@ module ofg_msg (
       .rec_body   (rec_body),
       .rec_end    (rec_end),
       .rec_free   (rec_free),
-      .pos_low    (pos_q[4:0]),
-      .avail      (avail),
+      .guess_bank (guess_bank),
+      .guess_type (guess_type),
+      .pos        (pos_q),
+      .data_valid (is_data),
+      .data_bytes (rx_msg_bytes),
+      .done       (done_q),
+      .dgram_end  (dgram_end_q),
       .stream_done(stream_done),
       .window     (window),
       .even_addr  (even_addr),

@@ -38,6 +38,8 @@ module ofg_msg_frame (
     rec_body,
     rec_end,
     rec_summary,
+    guess_bank,
+    guess_type,
     word_done,
     ev_zero
 );
@@ -99,6 +101,8 @@ module ofg_msg_frame (
   output wire [POS_W-1:0] rec_body;
   output wire [POS_W-1:0] rec_end;
   output wire [SUM_W-1:0] rec_summary;
+  output reg guess_bank;
+  output wire [OFG_TYPE_W-1:0] guess_type;
 
   // status
   output reg word_done;
@@ -107,17 +111,26 @@ module ofg_msg_frame (
   // ==========================================================================
   // State
   // ==========================================================================
-  reg     [          1:0] phase_q;
-  reg     [    POS_W-1:0] prefix_q;
-  reg     [    POS_W-1:0] type_pos_q;
-  reg     [    POS_W-1:0] body_q;
-  reg     [    POS_W-1:0] end_q;
-  reg     [    POS_W-1:0] trigger_q;
-  reg                     short_q;
-  reg     [OFG_SEQ_W-1:0] seq_acc_q;
-  reg     [OFG_SEQ_W-1:0] seq_q;
+  reg [          1:0] phase_q;
+  reg [    POS_W-1:0] prefix_q;
+  reg [    POS_W-1:0] type_pos_q;
+  reg [    POS_W-1:0] body_q;
+  reg [    POS_W-1:0] end_q;
+  reg [    POS_W-1:0] trigger_q;
+  reg                 short_q;
+  reg [OFG_SEQ_W-1:0] seq_acc_q;
+  reg [OFG_SEQ_W-1:0] seq_q;
 
-  wire    [    POS_W-1:0] avail = pos + {13'd0, data_bytes};
+  // x < pos + data_bytes, with the byte count kept off the long compare
+  function automatic below_avail;
+    input [POS_W-1:0] x;
+    input [POS_W-1:0] word_pos;
+    input [3:0] word_bytes;
+    begin
+      below_avail = (x < word_pos) ||
+                    ((x[POS_W-1:3] == word_pos[POS_W-1:3]) && ({1'b0, x[2:0]} < word_bytes));
+    end
+  endfunction
   wire    [    POS_W-1:0] type_off = {9'd0, cfg_type_off};
 
   // ==========================================================================
@@ -141,24 +154,26 @@ module ofg_msg_frame (
     end
   end
 
-  wire             header_here = data_valid && (phase_q == PH_HEADER);
-  wire             header_ends = hdr_len <= avail;
-  wire             header_cover = hdr_len >= avail;
+  wire header_here = data_valid && (phase_q == PH_HEADER);
+  wire header_ends = (hdr_len == {POS_W{1'b0}}) || below_avail(hdr_len - 1'b1, pos, data_bytes);
+  wire header_cover = !below_avail(hdr_len, pos, data_bytes);
 
   // ==========================================================================
   // Length prefix
   // ==========================================================================
   // The prefix may start in lane 7 of the previous word, so bytes are taken
   // from a nine-byte window with that lane at index 0.
-  wire [     71:0] window = {data, prev_byte};
-  wire [      3:0] prefix_index = prefix_q[3:0] - pos[3:0] + 4'd1;
-  wire [      7:0] length_hi = window[{prefix_index, 3'd0}+:8];
-  wire [      7:0] length_lo = window[{prefix_index+4'd1, 3'd0}+:8];
-  wire [     15:0] length = {length_hi, length_lo};
-  wire             prefix_here = data_valid && (phase_q == PH_PREFIX) && (prefix_q + 1'b1 < avail);
-  wire             zero_length = prefix_here && (length == 16'd0);
-  wire             parsed = prefix_here && !zero_length;
-  wire             parsed_short = length <= {8'd0, cfg_type_off};
+  wire [71:0] window = {data, prev_byte};
+  wire [3:0] prefix_index = prefix_q[3:0] - pos[3:0] + 4'd1;
+  wire [7:0] length_hi = window[{prefix_index, 3'd0}+:8];
+  wire [7:0] length_lo = window[{prefix_index+4'd1, 3'd0}+:8];
+  wire [15:0] length = {length_hi, length_lo};
+  wire prefix_here = data_valid && (phase_q == PH_PREFIX) && below_avail(
+      prefix_q + 1'b1, pos, data_bytes
+  );
+  wire zero_length = prefix_here && (length == 16'd0);
+  wire parsed = prefix_here && !zero_length;
+  wire parsed_short = length <= {8'd0, cfg_type_off};
   wire [POS_W-1:0] parsed_body = prefix_q + 17'd2;
   wire [POS_W-1:0] parsed_end = parsed_body + {1'b0, length};
 
@@ -170,9 +185,12 @@ module ofg_msg_frame (
   // A message whose prefix and type byte share a word starts in the parse
   // cycle. A short message starts one cycle later from the registered end.
   wire typed = data_valid && (phase_q == PH_TYPE);
-  wire start_now = parsed ? (!parsed_short && (type_pos_q < avail)) :
-                   typed  ? ((trigger_q < avail) || data_last) : 1'b0;
-  wire start_cut = parsed ? 1'b0 : (short_q || !(trigger_q < avail));
+  wire start_now = parsed ? (!parsed_short && below_avail(
+      type_pos_q, pos, data_bytes
+  )) : typed ? (below_avail(
+      trigger_q, pos, data_bytes
+  ) || data_last) : 1'b0;
+  wire start_cut = parsed ? 1'b0 : (short_q || !below_avail(trigger_q, pos, data_bytes));
 
   always @(*) begin
     alloc_valid = start_now && rec_free;
@@ -207,6 +225,17 @@ module ofg_msg_frame (
     rec_type = hit_type[mdl_bank];
   end
 
+  // bank of the last start, for the template address
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guess_bank <= 1'b0;
+    end else if (fire && mdl_bank_valid) begin
+      guess_bank <= mdl_bank;
+    end
+  end
+
+  assign guess_type = hit_type[guess_bank];
+
   wire [OFG_TPL_COUNT_W-1:0] found =
       type_table[16*{mdl_bank, rec_type}+OFG_TYPE_COUNT_LSB+:OFG_TPL_COUNT_W];
   wire known = mdl_bank_valid && !start_cut && hit[mdl_bank];
@@ -233,17 +262,17 @@ module ofg_msg_frame (
       PH_PREFIX: begin
         if (parsed) begin
           if (fire) begin
-            word_done = !(next_prefix + 1'b1 < avail);
+            word_done = !below_avail(next_prefix + 1'b1, pos, data_bytes);
           end else begin
-            word_done = !parsed_short && !(type_pos_q < avail) && !data_last;
+            word_done = !parsed_short && !below_avail(type_pos_q, pos, data_bytes) && !data_last;
           end
         end
       end
       PH_TYPE: begin
         if (fire) begin
-          word_done = !(next_prefix + 1'b1 < avail);
+          word_done = !below_avail(next_prefix + 1'b1, pos, data_bytes);
         end else begin
-          word_done = !(trigger_q < avail) && !data_last;
+          word_done = !below_avail(trigger_q, pos, data_bytes) && !data_last;
         end
       end
       default:   word_done = 1'b1;

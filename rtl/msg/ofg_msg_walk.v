@@ -17,8 +17,13 @@ module ofg_msg_walk (
     rec_body,
     rec_end,
     rec_free,
-    pos_low,
-    avail,
+    guess_bank,
+    guess_type,
+    pos,
+    data_valid,
+    data_bytes,
+    done,
+    dgram_end,
     stream_done,
     window,
     even_addr,
@@ -82,10 +87,15 @@ module ofg_msg_walk (
   input wire [POS_W-1:0] rec_body;
   input wire [POS_W-1:0] rec_end;
   output wire rec_free;
+  input wire guess_bank;
+  input wire [OFG_TYPE_W-1:0] guess_type;
 
-  // receive window, history words below the current word
-  input wire [4:0] pos_low;
-  input wire [POS_W-1:0] avail;
+  // receive word and window, history words below the current word
+  input wire [POS_W-1:0] pos;
+  input wire data_valid;
+  input wire [3:0] data_bytes;
+  input wire done;
+  input wire [POS_W-1:0] dgram_end;
   input wire stream_done;
   input wire [191:0] window;
 
@@ -147,6 +157,8 @@ module ofg_msg_walk (
   reg [          POS_W-1:0] end_q;
   reg [          IDX_W-1:0] idx_q;
   reg [OFG_TPL_COUNT_W-1:0] landed_q;
+  reg                       rows_bank_q;
+  reg [     OFG_TYPE_W-1:0] rows_type_q;
 
   reg                       next_v_q;
   reg [      OFG_CTX_W-1:0] next_ctx_q;
@@ -169,30 +181,49 @@ module ofg_msg_walk (
   // ==========================================================================
   // Rows r and r+1 of the template are always on the two memory outputs, one
   // even and one odd, so the walk can start anywhere in row r.
-  wire    [        3:0] row = idx_q[5:2];
-  wire    [        1:0] skip = idx_q[1:0];
-  wire    [2*ROW_W-1:0] rows = row[0] ? {even_row, odd_row} : {odd_row, even_row};
+  wire [        3:0] row = idx_q[5:2];
+  wire [        1:0] skip = idx_q[1:0];
+  wire [2*ROW_W-1:0] rows = row[0] ? {even_row, odd_row} : {odd_row, even_row};
 
-  wire    [  POS_W-1:0] avail_body = (end_q < avail) ? end_q : avail;
-  wire    [    POS_W:0] limit_raw = {1'b0, avail_body} - {1'b0, body_q};
-  wire    [  POS_W-1:0] limit = limit_raw[POS_W] ? {POS_W{1'b0}} : limit_raw[POS_W-1:0];
+  // Positions are compared with the registered word position, and only the
+  // low three bits meet the byte count of the word, to keep the receive
+  // inputs off the long compares. pos is always a multiple of eight.
+  function automatic below_avail;
+    input [POS_W:0] x;
+    input [POS_W-1:0] word_pos;
+    input word_valid;
+    input [3:0] word_bytes;
+    input stream_end;
+    input [POS_W-1:0] end_pos;
+    reg before_word;
+    reg in_word;
+    begin
+      before_word = x < {1'b0, word_pos};
+      in_word = (x[POS_W:3] == {1'b0, word_pos[POS_W-1:3]}) && ({1'b0, x[2:0]} < word_bytes);
+      below_avail = word_valid ? (before_word || in_word) :
+                    stream_end ? (x < {1'b0, end_pos}) : before_word;
+    end
+  endfunction
 
-  reg     [       31:0] entry                                                           [0:7];
-  reg     [        1:0] kind                                                            [0:7];
-  reg     [        7:0] exists;
-  reg     [        7:0] complete;
-  reg     [        7:0] ready;
-  reg     [        6:0] entry_index;
-  integer               j;
+  reg     [   31:0] entry       [0:7];
+  reg     [    1:0] kind        [0:7];
+  reg     [    7:0] exists;
+  reg     [    7:0] complete;
+  reg     [    7:0] ready;
+  reg     [    6:0] entry_index;
+  reg     [POS_W:0] entry_last;
+  integer           j;
 
   always @(*) begin
     for (j = 0; j < 8; j = j + 1) begin
-      entry[j]    = rows[ENTRY_W*j+:32];
-      kind[j]     = entry[j][OFG_TPL_KIND_LSB+:2];
+      entry[j] = rows[ENTRY_W*j+:32];
+      kind[j] = entry[j][OFG_TPL_KIND_LSB+:2];
       entry_index = {1'b0, row, 2'd0} + j[6:0];
-      exists[j]   = entry_index < {1'b0, count_q};
-      complete[j] = {1'b0, rows[ENTRY_W*j+LAST_LSB+:16]} < limit;
-      ready[j]    = exists[j] && ((kind[j] != OFG_TPL_FIELD) || complete[j]);
+      exists[j] = entry_index < {1'b0, count_q};
+      entry_last = {1'b0, body_q} + {2'd0, rows[ENTRY_W*j+LAST_LSB+:16]};
+      complete[j] = (entry_last < {1'b0, end_q}) &&
+          below_avail(entry_last, pos, data_valid, data_bytes, done, dgram_end);
+      ready[j] = exists[j] && ((kind[j] != OFG_TPL_FIELD) || complete[j]);
     end
   end
 
@@ -238,25 +269,28 @@ module ofg_msg_walk (
   // ==========================================================================
   // Slots
   // ==========================================================================
-  reg     [        31:0] slot_entry [0:OFG_LAND-1];
+  reg     [        31:0] slot_entry  [0:OFG_LAND-1];
   reg     [OFG_LAND-1:0] slot_taken;
   reg     [OFG_LAND-1:0] slot_lands;
   reg     [OFG_LAND-1:0] slot_field;
-  reg     [         4:0] slot_last  [0:OFG_LAND-1];
+  reg     [         4:0] slot_last   [0:OFG_LAND-1];
+  reg     [OFG_LAND-1:0] slot_static;
   reg     [         4:0] slot_end;
   integer                i;
 
+  // A slot is taken when it and every slot below it are ready, which is the
+  // same as i < walked but without the count.
   always @(*) begin
     for (i = 0; i < OFG_LAND; i = i + 1) begin
       slot_entry[i] = rows[ENTRY_W*(i+{30'd0, skip})+:32];
       slot_end = rows[ENTRY_W*(i+{30'd0, skip})+LAST_LSB+:5];
-      slot_last[i] = body_q[4:0] + slot_end - pos_low + 5'd16;
-      slot_taken[i] = i[3:0] < walked;
+      slot_last[i] = body_q[4:0] + slot_end - pos[4:0] + 5'd16;
+      slot_taken[i] = ready[i+{30'd0, skip}] && ((i == 0) || slot_taken[i-1]);
       slot_field[i] = slot_taken[i] && (slot_entry[i][OFG_TPL_KIND_LSB+:2] == OFG_TPL_FIELD);
-      slot_lands[i] = slot_taken[i] &&
-                      (((slot_entry[i][OFG_TPL_KIND_LSB+:2] == OFG_TPL_FIELD) &&
+      slot_static[i] = ((slot_entry[i][OFG_TPL_KIND_LSB+:2] == OFG_TPL_FIELD) &&
                         slot_entry[i][OFG_TPL_LAND_BIT]) ||
-                       (slot_entry[i][OFG_TPL_KIND_LSB+:2] == OFG_TPL_CONST));
+                       (slot_entry[i][OFG_TPL_KIND_LSB+:2] == OFG_TPL_CONST);
+      slot_lands[i] = slot_taken[i] && slot_static[i];
       slot_feat[OFG_FEAT_ID_W*i+:OFG_FEAT_ID_W] = slot_entry[i][OFG_TPL_FEAT_LSB+:OFG_FEAT_ID_W];
       slot_const[i] = slot_entry[i][OFG_TPL_KIND_LSB+:2] == OFG_TPL_CONST;
       slot_arg[OFG_FEAT_W*i+:OFG_FEAT_W] = slot_entry[i][OFG_TPL_ARG_LSB+:16];
@@ -280,27 +314,54 @@ module ofg_msg_walk (
   // ==========================================================================
   // Lane packing
   // ==========================================================================
-  reg [2:0] lane;
-  integer n;
+  // The beat is packed for every count of taken slots from the template rows
+  // alone, and the taken count picks one, so the receive word only drives
+  // the final select.
+  reg     [                       2:0] lane;
+  reg     [              OFG_LAND-1:0] pack_mask  [0:OFG_LAND];
+  reg     [OFG_LAND*OFG_FEAT_ID_W-1:0] pack_feat  [0:OFG_LAND];
+  reg     [            2*OFG_LAND-1:0] pack_select[0:OFG_LAND];
+  integer                              n;
+  integer                              t;
+
+  always @(*) begin
+    for (t = 0; t <= OFG_LAND; t = t + 1) begin
+      pack_mask[t]   = {OFG_LAND{1'b0}};
+      pack_feat[t]   = {OFG_LAND * OFG_FEAT_ID_W{1'b0}};
+      pack_select[t] = {2 * OFG_LAND{1'b0}};
+      lane           = 3'd0;
+      for (n = 0; n < OFG_LAND; n = n + 1) begin
+        if ((n < t) && slot_static[n]) begin
+          pack_mask[t][lane[1:0]] = 1'b1;
+          pack_feat[t][OFG_FEAT_ID_W*lane[1:0]+:OFG_FEAT_ID_W] =
+              slot_feat[OFG_FEAT_ID_W*n+:OFG_FEAT_ID_W];
+          pack_select[t][2*lane[1:0]+:2] = n[1:0];
+          lane = lane + 3'd1;
+        end
+      end
+    end
+  end
+
+  // taken count, one-hot
+  wire [OFG_LAND:0] taken_count = {slot_taken, 1'b1} & ~{1'b0, slot_taken};
+  integer c;
 
   always @(*) begin
     ann_mask    = {OFG_LAND{1'b0}};
     ann_feat    = {OFG_LAND * OFG_FEAT_ID_W{1'b0}};
     beat_select = {2 * OFG_LAND{1'b0}};
-    lane        = 3'd0;
-    for (n = 0; n < OFG_LAND; n = n + 1) begin
-      if (slot_lands[n]) begin
-        ann_mask[lane[1:0]] = 1'b1;
-        ann_feat[OFG_FEAT_ID_W*lane[1:0]+:OFG_FEAT_ID_W] =
-            slot_feat[OFG_FEAT_ID_W*n+:OFG_FEAT_ID_W];
-        beat_select[2*lane[1:0]+:2] = n[1:0];
-        lane = lane + 3'd1;
+    for (c = 0; c <= OFG_LAND; c = c + 1) begin
+      if (taken_count[c]) begin
+        ann_mask    = ann_mask | pack_mask[c];
+        ann_feat    = ann_feat | pack_feat[c];
+        beat_select = beat_select | pack_select[c];
       end
     end
   end
 
-  wire need_ann = |slot_lands;
-  wire go = act_q && ist_ok && (!need_ann || ann_ready);
+  wire need_ann = |ann_mask;
+  wire rows_ok = (rows_bank_q == bank_q) && (rows_type_q == type_q);
+  wire go = act_q && rows_ok && ist_ok && (!need_ann || ann_ready);
 
   // ==========================================================================
   // Raw values
@@ -339,7 +400,8 @@ module ofg_msg_walk (
   // Progress and message end
   // ==========================================================================
   wire [IDX_W-1:0] idx_next = idx_q + {2'd0, walked};
-  wire received = !(avail < end_q);
+  wire [POS_W-1:0] end_last = end_q - 1'b1;
+  wire received = below_avail({1'b0, end_last}, pos, data_valid, data_bytes, done, dgram_end);
   wire finish = !spill && (received || stream_done);
   wire left_over = idx_next < count_q;
   wire [2:0]                 land_count = {2'd0, slot_lands[0]} + {2'd0, slot_lands[1]} +
@@ -347,7 +409,7 @@ module ofg_msg_walk (
   wire [OFG_TPL_COUNT_W-1:0] landed_next = landed_q + {3'd0, land_count};
   wire take = !act_q || (go && finish);
 
-  assign ann_valid  = act_q && need_ann && ist_ok;
+  assign ann_valid  = act_q && rows_ok && need_ann && ist_ok;
   assign ann_ctx    = ctx_q;
   assign beat_valid = go && need_ann;
   assign word_done  = !act_q || (go && !spill);
@@ -369,12 +431,26 @@ module ofg_msg_walk (
   // ==========================================================================
   // Row addresses for the next cycle
   // ==========================================================================
-  wire                  new_bank = next_v_q ? next_bank_q : rec_bank;
-  wire [OFG_TYPE_W-1:0] new_type = next_v_q ? next_type_q : rec_type;
+  // A message taken straight from the frame is read with the bank of the
+  // previous start and that bank's type, so the address does not wait for
+  // the bank answer. Rows read for another bank or type are read again and
+  // cost one cycle, which happens only at a bank switch.
+  wire                  new_bank = next_v_q ? next_bank_q : guess_bank;
+  wire [OFG_TYPE_W-1:0] new_type = next_v_q ? next_type_q : guess_type;
   wire [           2:0] row_next = take ? 3'd0 : go ? idx_next[4:2] : idx_q[4:2];
   wire [           1:0] row_even = row_next[2:1] + {1'b0, row_next[0]};
   wire                  addr_bank = take ? new_bank : bank_q;
   wire [OFG_TYPE_W-1:0] addr_type = take ? new_type : type_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_bank_q <= 1'b0;
+      rows_type_q <= {OFG_TYPE_W{1'b0}};
+    end else begin
+      rows_bank_q <= addr_bank;
+      rows_type_q <= addr_type;
+    end
+  end
 
   assign even_addr = {addr_bank, addr_type, row_even};
   assign odd_addr  = {addr_bank, addr_type, row_next[2:1]};
