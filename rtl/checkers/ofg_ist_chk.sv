@@ -32,10 +32,11 @@ module ofg_ist_chk (
     input logic        s1_lookup_q,
     input logic        s2_valid_q,
     input logic        s2_wasted_q,
-    input logic        s2_mapped_q,
-    input logic [11:0] s2_slot_q,
-    input logic        s3_writer_q,
+    input logic        s3_valid_q,
+    input logic        s3_mapped_q,
     input logic [11:0] s3_slot_q,
+    input logic        s4_writer_q,
+    input logic [11:0] s4_slot_q,
     input logic [ 3:0] req_count_q,
     input logic [ 3:0] beats_used
 );
@@ -148,7 +149,10 @@ module ofg_ist_chk (
   // ahead, because the forwarding path covers only older writes.
   a_no_forward_gap :
   assert property (@(posedge clk) disable iff (off)
-      (s2_valid_q && !s2_wasted_q && s2_mapped_q && s3_writer_q) |-> (s2_slot_q != s3_slot_q));
+      (s3_valid_q && s3_mapped_q && s4_writer_q) |-> (s3_slot_q != s4_slot_q));
+
+  a_wait_once :
+  assert property (@(posedge clk) disable iff (off) s2_wasted_q |=> (s2_valid_q && !s2_wasted_q));
 
   a_key_unique :
   assert property (@(posedge clk) disable iff (off)

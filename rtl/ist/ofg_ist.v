@@ -277,7 +277,6 @@ module ofg_ist (
   wire has_req = !queue_empty || (in_count != 2'd0);
   wire [OFG_CTX_W-1:0] head_ctx = queue_empty ? in_first_ctx : req_ctx_q[req_head_q];
   wire head_is_key = queue_empty ? in_first_is_key : req_is_key_q[req_head_q];
-  wire [OFG_KEY_W-1:0] head_key = queue_empty ? msg_ist_key : req_key_q[req_head_q];
 
   // ==========================================================================
   // Map-read stage
@@ -286,14 +285,26 @@ module ofg_ist (
   reg [BEAT_W:0] s1_beats_q;
   reg s2_valid_q;
   reg s2_wasted_q;
+  reg [BEAT_W:0] s2_beats_q;
   wire [BEAT_W:0] beats_used;
 
   wire s1_effective = s1_valid_q && !s2_wasted_q;
+
+  // beats of passes that have not reached the beat queue yet
   wire [BEAT_W:0] s1_pending = s1_valid_q ? s1_beats_q : {(BEAT_W + 1) {1'b0}};
-  wire room = (beats_used + s1_pending) <= ROOM_LIMIT;
+  wire [BEAT_W:0] s2_pending = s2_valid_q ? s2_beats_q : {(BEAT_W + 1) {1'b0}};
+  wire room = (beats_used + s1_pending + s2_pending) <= ROOM_LIMIT;
   wire issue_ok = alive_q && !walking_q && !s2_wasted_q && room;
   wire issue_req = has_req && issue_ok;
   wire issue_edit = !has_req && edit_pending_q && issue_ok;
+
+  // The map is read in every cycle that a lookup or edit could issue, and
+  // its key is chosen without the request decode, because the read address
+  // drives many macros and the message inputs arrive late. A pass uses only
+  // the word read in its own issue cycle.
+  wire map_read = issue_ok && (key_take || !queue_empty || edit_pending_q);
+  wire [OFG_KEY_W-1:0] map_key = !queue_empty ? req_key_q[req_head_q] :
+                                 key_take ? msg_ist_key : edit_key_q;
 
   // record as seen by the issuing pass, including this cycle's fields
   wire price_now = price_seen_q[head_ctx] || (price_take && (msg_ist_price_ctx == head_ctx));
@@ -345,24 +356,10 @@ module ofg_ist (
 
   wire [BEAT_W:0] head_beats = (lanes == 3'd0) ? 4'd0 : (lanes > 3'd4) ? 4'd2 : 4'd1;
 
-  // quantizer reads
-  reg [OFG_DERIVED-1:0] q_rd_en;
-  reg [OFG_DERIVED*QADDR_W-1:0] q_rd_addr;
-  integer qi;
-
-  always @(*) begin
-    for (qi = 0; qi < OFG_DERIVED; qi = qi + 1) begin
-      q_rd_en[qi] = issue_req && head_derived[qi];
-      q_rd_addr[qi*QADDR_W+:QADDR_W] = {
-        bank_q[head_ctx], dfeat_q[head_ctx][qi*OFG_FEAT_ID_W+:OFG_FEAT_ID_W]
-      };
-    end
-  end
-
   // ==========================================================================
   // Request queue and record updates
   // ==========================================================================
-  wire [REQ_W:0] req_count_next = req_count_q + {2'b0, in_count} - {{REQ_W{1'b0}}, issue_req};
+  wire [ REQ_W:0] req_count_next = req_count_q + {2'b0, in_count} - {{REQ_W{1'b0}}, issue_req};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -411,10 +408,10 @@ module ofg_ist (
   wire    [OFG_SLOT_W-1:0] s1_slot;
   wire                     s1_mapped;
   wire                     s1_edit;
-  wire                     s2_go;
-  wire                     s2_is_key;
-  wire                     s2_edit;
-  wire    [ OFG_CTX_W-1:0] s2_ctx;
+  wire                     s3_go;
+  wire                     s3_is_key;
+  wire                     s3_edit;
+  wire    [ OFG_CTX_W-1:0] s3_ctx;
   wire    [OFG_RGRP_W-1:0] state_group;
   wire                     state_enable;
   reg                      done_pick;
@@ -493,9 +490,9 @@ module ofg_ist (
         mapped_q[s1_ctx] <= s1_mapped;
         slot_q[s1_ctx]   <= s1_slot;
       end
-      if (s2_go && !s2_edit && s2_is_key) begin
-        enable_q[s2_ctx] <= state_enable;
-        group_q[s2_ctx]  <= state_group;
+      if (s3_go && !s3_edit && s3_is_key) begin
+        enable_q[s3_ctx] <= state_enable;
+        group_q[s3_ctx]  <= state_group;
       end
 
       if (done_pick) begin
@@ -562,7 +559,7 @@ module ofg_ist (
       s1_is_key_q  <= issue_req && head_is_key;
       s1_lookup_q  <= issue_req && head_lookup;
       s1_ctx_q     <= head_ctx;
-      s1_key_q     <= issue_edit ? edit_key_q : head_key;
+      s1_key_q     <= map_key;
       s1_derived_q <= issue_req ? head_derived : {OFG_DERIVED{1'b0}};
       s1_update_q  <= issue_req && head_update;
       s1_sel_a_q   <= sel_a;
@@ -593,8 +590,8 @@ module ofg_ist (
   ofg_ist_map u_map (
       .clk         (clk),
       .rst_n       (rst_n),
-      .rd_valid    ((issue_req && head_lookup) || issue_edit),
-      .rd_key      (issue_edit ? edit_key_q : head_key),
+      .rd_valid    (map_read),
+      .rd_key      (map_key),
       .s1_effective(s1_effective),
       .s1_key      (s1_key_q),
       .s1_edit     (s1_edit_q),
@@ -622,47 +619,60 @@ module ofg_ist (
                         s1_mapped && (s1_is_key_q || (s1_derived_q != {OFG_DERIVED{1'b0}}) || s1_update_q);
   wire s1_writer = s1_edit_q ? edit_state : (s1_update_q && s1_mapped);
 
-  // A pass on the slot that the pass ahead is about to write spends one cycle
-  // in the state-read stage rereading the slot, because the new EWMA is not
-  // ready in time to forward.
+  // A pass on the slot that the pass ahead is about to write waits one cycle
+  // in the state-read stage before it reads, because the new EWMA is not
+  // ready in time to forward into the derive stage.
   wire s1_hazard = s1_is_key_q && !s1_edit_q ? (s1_lookup_q && map_hazard) :
                    (s1_needs_state && hazard_valid && (s1_slot == s2_slot_q));
 
-  // beats
-  wire [BEAT_W-1:0] beat_index;
-  wire alloc_valid = s1_effective && (s1_beats_q != {(BEAT_W + 1) {1'b0}});
+  // quantizer reads
+  reg [OFG_DERIVED-1:0] q_rd_en;
+  reg [OFG_DERIVED*QADDR_W-1:0] q_rd_addr;
+  integer qi;
+
+  always @(*) begin
+    for (qi = 0; qi < OFG_DERIVED; qi = qi + 1) begin
+      q_rd_en[qi] = s1_effective && s1_derived_q[qi];
+      q_rd_addr[qi*QADDR_W+:QADDR_W] = {
+        bank_q[s1_ctx_q], dfeat_q[s1_ctx_q][qi*OFG_FEAT_ID_W+:OFG_FEAT_ID_W]
+      };
+    end
+  end
 
   // ==========================================================================
   // State-read stage
   // ==========================================================================
-  reg s2_edit_q;
-  reg s2_is_key_q;
-  reg s2_mapped_q;
-  reg [OFG_CTX_W-1:0] s2_ctx_q;
-  reg [BEAT_W:0] s2_beats_q;
-  reg [BEAT_W-1:0] s2_beat_index_q;
+  reg                      s2_edit_q;
+  reg                      s2_is_key_q;
+  reg                      s2_mapped_q;
+  reg                      s2_needs_state_q;
+  reg [     OFG_CTX_W-1:0] s2_ctx_q;
   reg [OFG_LAND*SEL_W-1:0] s2_sel_a_q;
   reg [OFG_LAND*SEL_W-1:0] s2_sel_b_q;
-  reg [OFG_LAND-1:0] s2_mask_a_q;
-  reg [OFG_LAND-1:0] s2_mask_b_q;
-  reg s2_has_price_q;
-  reg s2_has_size_q;
-  reg s2_bank_q;
-  reg [OFG_RGRP_W-1:0] s2_edit_group_q;
-  reg s2_edit_enable_q;
-  reg s2_edit_reset_q;
+  reg [      OFG_LAND-1:0] s2_mask_a_q;
+  reg [      OFG_LAND-1:0] s2_mask_b_q;
+  reg [       LFEAT_W-1:0] s2_feat_a_q;
+  reg [       LFEAT_W-1:0] s2_feat_b_q;
+  reg                      s2_has_price_q;
+  reg                      s2_has_size_q;
+  reg                      s2_bank_q;
+  reg [    OFG_RGRP_W-1:0] s2_edit_group_q;
+  reg                      s2_edit_enable_q;
+  reg                      s2_edit_reset_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_valid_q  <= 1'b0;
       s2_wasted_q <= 1'b0;
       s2_writer_q <= 1'b0;
+      s2_beats_q  <= {(BEAT_W + 1) {1'b0}};
     end else if (s2_wasted_q) begin
       s2_wasted_q <= 1'b0;
     end else begin
       s2_valid_q  <= s1_effective;
       s2_wasted_q <= s1_effective && s1_hazard;
       s2_writer_q <= s1_effective && s1_writer;
+      s2_beats_q  <= s1_effective ? s1_beats_q : {(BEAT_W + 1) {1'b0}};
     end
   end
 
@@ -671,14 +681,15 @@ module ofg_ist (
       s2_edit_q        <= s1_edit_q;
       s2_is_key_q      <= s1_is_key_q;
       s2_mapped_q      <= s1_mapped;
+      s2_needs_state_q <= s1_needs_state;
       s2_slot_q        <= s1_slot;
       s2_ctx_q         <= s1_ctx_q;
-      s2_beats_q       <= s1_beats_q;
-      s2_beat_index_q  <= beat_index;
       s2_sel_a_q       <= s1_sel_a_q;
       s2_sel_b_q       <= s1_sel_b_q;
       s2_mask_a_q      <= s1_mask_a_q;
       s2_mask_b_q      <= s1_mask_b_q;
+      s2_feat_a_q      <= s1_feat_a_q;
+      s2_feat_b_q      <= s1_feat_b_q;
       s2_has_price_q   <= has_price_q[s1_ctx_q];
       s2_has_size_q    <= has_size_q[s1_ctx_q];
       s2_bank_q        <= bank_q[s1_ctx_q];
@@ -688,20 +699,21 @@ module ofg_ist (
     end
   end
 
-  assign s2_go     = s2_valid_q && !s2_wasted_q;
-  assign s2_is_key = s2_is_key_q;
-  assign s2_edit   = s2_edit_q;
-  assign s2_ctx    = s2_ctx_q;
+  wire                      s2_go = s2_valid_q && !s2_wasted_q;
+  wire                      st_rd_en = s2_go && s2_needs_state_q;
 
-  wire                      st_rd_en = s2_wasted_q || (s1_effective && s1_needs_state);
-  wire [    OFG_SLOT_W-1:0] st_rd_addr = s2_wasted_q ? s2_slot_q : s1_slot;
+  // beats
+  wire [        BEAT_W-1:0] beat_index;
+  wire                      alloc_valid = s2_go && (s2_beats_q != {(BEAT_W + 1) {1'b0}});
 
   // ==========================================================================
-  // Update stage
+  // Derive stage
   // ==========================================================================
   reg                       s3_valid_q;
   reg                       s3_writer_q;
   reg                       s3_edit_q;
+  reg                       s3_is_key_q;
+  reg                       s3_mapped_q;
   reg  [     OFG_CTX_W-1:0] s3_ctx_q;
   reg  [    OFG_SLOT_W-1:0] s3_slot_q;
   reg  [          BEAT_W:0] s3_beats_q;
@@ -712,7 +724,7 @@ module ofg_ist (
   reg  [      OFG_LAND-1:0] s3_mask_b_q;
   reg                       s3_has_price_q;
   reg                       s3_has_size_q;
-  reg                       s3_bank_q;
+  reg  [  OFG_EWMA_K_W-1:0] s3_ewma_k_q;
   reg  [    OFG_RGRP_W-1:0] s3_edit_group_q;
   reg                       s3_edit_enable_q;
   reg                       s3_edit_reset_q;
@@ -730,20 +742,76 @@ module ofg_ist (
   always @(posedge clk) begin
     if (s2_go) begin
       s3_edit_q        <= s2_edit_q;
+      s3_is_key_q      <= s2_is_key_q;
+      s3_mapped_q      <= s2_mapped_q;
       s3_ctx_q         <= s2_ctx_q;
       s3_slot_q        <= s2_slot_q;
       s3_beats_q       <= s2_beats_q;
-      s3_beat_index_q  <= s2_beat_index_q;
+      s3_beat_index_q  <= beat_index;
       s3_sel_a_q       <= s2_sel_a_q;
       s3_sel_b_q       <= s2_sel_b_q;
       s3_mask_a_q      <= s2_mask_a_q;
       s3_mask_b_q      <= s2_mask_b_q;
       s3_has_price_q   <= s2_has_price_q;
       s3_has_size_q    <= s2_has_size_q;
-      s3_bank_q        <= s2_bank_q;
+      s3_ewma_k_q      <= mdl_cfg_ewma_k[s2_bank_q*OFG_EWMA_K_W+:OFG_EWMA_K_W];
       s3_edit_group_q  <= s2_edit_group_q;
       s3_edit_enable_q <= s2_edit_enable_q;
       s3_edit_reset_q  <= s2_edit_reset_q;
+    end
+  end
+
+  assign s3_go     = s3_valid_q;
+  assign s3_is_key = s3_is_key_q;
+  assign s3_edit   = s3_edit_q;
+  assign s3_ctx    = s3_ctx_q;
+
+  // ==========================================================================
+  // Update stage
+  // ==========================================================================
+  reg                      s4_valid_q;
+  reg                      s4_writer_q;
+  reg                      s4_edit_q;
+  reg [     OFG_CTX_W-1:0] s4_ctx_q;
+  reg [    OFG_SLOT_W-1:0] s4_slot_q;
+  reg [          BEAT_W:0] s4_beats_q;
+  reg [        BEAT_W-1:0] s4_beat_index_q;
+  reg [OFG_LAND*SEL_W-1:0] s4_sel_a_q;
+  reg [OFG_LAND*SEL_W-1:0] s4_sel_b_q;
+  reg [      OFG_LAND-1:0] s4_mask_a_q;
+  reg [      OFG_LAND-1:0] s4_mask_b_q;
+  reg                      s4_has_price_q;
+  reg                      s4_has_size_q;
+  reg [    OFG_RGRP_W-1:0] s4_edit_group_q;
+  reg                      s4_edit_enable_q;
+  reg                      s4_edit_reset_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_valid_q  <= 1'b0;
+      s4_writer_q <= 1'b0;
+    end else begin
+      s4_valid_q  <= s3_valid_q;
+      s4_writer_q <= s3_writer_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s3_valid_q) begin
+      s4_edit_q        <= s3_edit_q;
+      s4_ctx_q         <= s3_ctx_q;
+      s4_slot_q        <= s3_slot_q;
+      s4_beats_q       <= s3_beats_q;
+      s4_beat_index_q  <= s3_beat_index_q;
+      s4_sel_a_q       <= s3_sel_a_q;
+      s4_sel_b_q       <= s3_sel_b_q;
+      s4_mask_a_q      <= s3_mask_a_q;
+      s4_mask_b_q      <= s3_mask_b_q;
+      s4_has_price_q   <= s3_has_price_q;
+      s4_has_size_q    <= s3_has_size_q;
+      s4_edit_group_q  <= s3_edit_group_q;
+      s4_edit_enable_q <= s3_edit_enable_q;
+      s4_edit_reset_q  <= s3_edit_reset_q;
     end
   end
 
@@ -762,23 +830,24 @@ module ofg_ist (
       .s1_price      (price_q[s1_ctx_q]),
       .s1_size       (size_q[s1_ctx_q]),
       .s1_time       (time_q[s1_ctx_q]),
-      .st_rd_en      (st_rd_en),
-      .st_rd_addr    (st_rd_addr),
       .s2_go         (s2_go),
-      .s2_mapped     (s2_mapped_q),
-      .s2_slot       (s2_slot_q),
-      .s2_group      (state_group),
-      .s2_enable     (state_enable),
-      .s3_write      (s3_writer_q),
+      .st_rd_en      (st_rd_en),
+      .st_rd_addr    (s2_slot_q),
+      .s3_go         (s3_valid_q),
+      .s3_mapped     (s3_mapped_q),
       .s3_slot       (s3_slot_q),
-      .s3_edit       (s3_edit_q),
-      .s3_has_price  (s3_has_price_q),
-      .s3_has_size   (s3_has_size_q),
-      .s3_ewma_k     (mdl_cfg_ewma_k[s3_bank_q*OFG_EWMA_K_W+:OFG_EWMA_K_W]),
-      .s3_edit_group (s3_edit_group_q),
-      .s3_edit_enable(s3_edit_enable_q),
-      .s3_edit_reset (s3_edit_reset_q),
-      .s3_value      (derived_value),
+      .s3_group      (state_group),
+      .s3_enable     (state_enable),
+      .s3_ewma_k     (s3_ewma_k_q),
+      .s4_write      (s4_writer_q),
+      .s4_slot       (s4_slot_q),
+      .s4_edit       (s4_edit_q),
+      .s4_has_price  (s4_has_price_q),
+      .s4_has_size   (s4_has_size_q),
+      .s4_edit_group (s4_edit_group_q),
+      .s4_edit_enable(s4_edit_enable_q),
+      .s4_edit_reset (s4_edit_reset_q),
+      .s4_value      (derived_value),
       .walk_valid    (walking_q),
       .walk_slot     (walk_q)
   );
@@ -792,11 +861,11 @@ module ofg_ist (
     value_a = {LVALUE_W{1'b0}};
     value_b = {LVALUE_W{1'b0}};
     for (l = 0; l < OFG_LAND; l = l + 1) begin
-      if (s3_mask_a_q[l]) begin
-        value_a[l*OFG_FEAT_W+:OFG_FEAT_W] = derived_value[s3_sel_a_q[l*SEL_W+:SEL_W]*OFG_FEAT_W+:OFG_FEAT_W];
+      if (s4_mask_a_q[l]) begin
+        value_a[l*OFG_FEAT_W+:OFG_FEAT_W] = derived_value[s4_sel_a_q[l*SEL_W+:SEL_W]*OFG_FEAT_W+:OFG_FEAT_W];
       end
-      if (s3_mask_b_q[l]) begin
-        value_b[l*OFG_FEAT_W+:OFG_FEAT_W] = derived_value[s3_sel_b_q[l*SEL_W+:SEL_W]*OFG_FEAT_W+:OFG_FEAT_W];
+      if (s4_mask_b_q[l]) begin
+        value_b[l*OFG_FEAT_W+:OFG_FEAT_W] = derived_value[s4_sel_b_q[l*SEL_W+:SEL_W]*OFG_FEAT_W+:OFG_FEAT_W];
       end
     end
   end
@@ -807,17 +876,16 @@ module ofg_ist (
       .clk         (clk),
       .rst_n       (rst_n),
       .alloc_valid (alloc_valid),
-      .alloc_two   (s1_beats_q[1]),
-      .alloc_fast  (!s1_hazard),
-      .alloc_ctx   (s1_ctx_q),
-      .alloc_mask_a(s1_mask_a_q),
-      .alloc_feat_a(s1_feat_a_q),
-      .alloc_mask_b(s1_mask_b_q),
-      .alloc_feat_b(s1_feat_b_q),
+      .alloc_two   (s2_beats_q[1]),
+      .alloc_ctx   (s2_ctx_q),
+      .alloc_mask_a(s2_mask_a_q),
+      .alloc_feat_a(s2_feat_a_q),
+      .alloc_mask_b(s2_mask_b_q),
+      .alloc_feat_b(s2_feat_b_q),
       .alloc_index (beat_index),
-      .fill_valid  (s3_valid_q && (s3_beats_q != {(BEAT_W + 1) {1'b0}})),
-      .fill_two    (s3_beats_q[1]),
-      .fill_index  (s3_beat_index_q),
+      .fill_valid  (s4_valid_q && (s4_beats_q != {(BEAT_W + 1) {1'b0}})),
+      .fill_two    (s4_beats_q[1]),
+      .fill_index  (s4_beat_index_q),
       .fill_value_a(value_a),
       .fill_value_b(value_b),
       .ann_valid   (ist_fsb_ann_valid),
@@ -899,6 +967,9 @@ module ofg_ist (
     end
     if (s3_valid_q && !s3_edit_q) begin
       present[s3_ctx_q] = 1'b1;
+    end
+    if (s4_valid_q && !s4_edit_q) begin
+      present[s4_ctx_q] = 1'b1;
     end
   end
 

@@ -8,7 +8,6 @@ module ofg_ist_land (
     rst_n,
     alloc_valid,
     alloc_two,
-    alloc_fast,
     alloc_ctx,
     alloc_mask_a,
     alloc_feat_a,
@@ -41,10 +40,9 @@ module ofg_ist_land (
   input wire clk;
   input wire rst_n;
 
-  // compare stage allocation
+  // state-read stage allocation
   input wire alloc_valid;
   input wire alloc_two;
-  input wire alloc_fast;
   input wire [OFG_CTX_W-1:0] alloc_ctx;
   input wire [OFG_LAND-1:0] alloc_mask_a;
   input wire [OFG_LAND*OFG_FEAT_ID_W-1:0] alloc_feat_a;
@@ -99,12 +97,12 @@ module ofg_ist_land (
   // ==========================================================================
   // Announce
   // ==========================================================================
-  // With no beat waiting, the compare stage presents its first beat directly
-  // so that it lands in the update stage, two cycles later.
+  // With no beat waiting, the state-read stage presents its first beat
+  // directly so that it lands in the update stage, two cycles later.
   wire waiting = ann_q != tail_q;
   wire [BEAT_W-1:0] ann_index = ann_q[BEAT_W-1:0];
 
-  assign ann_valid = waiting || (alloc_valid && alloc_fast);
+  assign ann_valid = waiting || alloc_valid;
   assign ann_ctx   = waiting ? ctx_q[ann_index] : alloc_ctx;
   assign ann_mask  = waiting ? mask_q[ann_index] : alloc_mask_a;
   assign ann_feat  = waiting ? feat_q[ann_index] : alloc_feat_a;

@@ -181,7 +181,7 @@ class Bench:
                 pending.append((self.cycle, int(dut.ist_fsb_ann_ctx.value),
                                 int(dut.ist_fsb_ann_mask.value), int(dut.ist_fsb_ann_feat.value)))
             self.rereads += int(dut.s2_wasted_q.value)
-            self.forwards += int(dut.u_calc.forward.value) & int(dut.s2_go.value) & int(dut.s2_mapped_q.value)
+            self.forwards += int(dut.u_calc.forward.value) & int(dut.s3_valid_q.value) & int(dut.s3_mapped_q.value)
             if int(dut.msg_ist_key_valid.value) and int(dut.ist_msg_ready.value):
                 self.key_cycles[int(dut.msg_ist_key_ctx.value)] = self.cycle
             if int(dut.ist_fsb_done_valid.value):
@@ -372,6 +372,20 @@ async def setup(dut, seed):
 # Tests
 # ----------------------------------------------------------------------------
 @cocotb.test()
+async def test_first_message_no_key(dut):
+    """The first message after reset, with no key field, is unmapped and disabled."""
+    bench, expect = await setup(dut, 100)
+    msg = Message(bench.rng, 0)
+    msg.has_key = False
+    msg.fields = [field for field in msg.fields if field[0] != "key"]
+    start = len(bench.dones)
+    await bench.run_messages([msg], expect)
+    done = bench.dones[start]
+    assert (done["mapped"], done["enable"]) == (0, 0)
+    assert (done["count"], done["slot"], done["group"], done["lands"]) == (0, 0, 0, [])
+
+
+@cocotb.test()
 async def test_map_4096_keys(dut):
     """4,096 random keys map with no failure and are found by messages."""
     bench, expect = await setup(dut, 101)
@@ -540,7 +554,7 @@ async def test_edit_races(dut):
 
 @cocotb.test()
 async def test_latency(dut):
-    """A key-only derived feature lands three cycles after its key pulse."""
+    """A key-only derived feature lands four cycles after its key pulse."""
     bench, expect = await setup(dut, 107)
     key = 0x00ABCDEF
     await bench.edit(OP_MAP, key, slot=33, reset_state=1)
@@ -551,5 +565,5 @@ async def test_latency(dut):
     start = len(bench.land_cycles)
     await bench.run_messages([msg], expect)
     first_land = bench.land_cycles[start][0]
-    assert first_land - bench.key_cycles[msg.ctx] == 3, "latency %d" % (
+    assert first_land - bench.key_cycles[msg.ctx] == 4, "latency %d" % (
         first_land - bench.key_cycles[msg.ctx])
