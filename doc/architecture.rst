@@ -68,9 +68,11 @@ fsb two cycles ahead.
 2.3 Instrument state (ofg_ist)
 ------------------------------
 
-ist runs a four-stage pipeline: map read, key compare, state read and update.
-Each map way is a 1R1W memory of 1,024 bucket words of 180 bits, and the eight
-compares of a lookup run in one stage. Map edits take a pipeline slot that no
+ist runs a five-stage pipeline: map read, key compare, state read, derive and
+update. Each map way is a 1R1W memory of 1,024 bucket words of 180 bits, and
+the eight compares of a lookup run in one stage. The selected slot is
+registered before it addresses the slot-state memory, because compare, select
+and the address of a memory of 96 macros do not fit one cycle. Map edits take a pipeline slot that no
 message key uses, and an edit's bucket write is forwarded to the pass behind
 it. The slot state is one 4,096 × 167 memory with its last write forwarded from
 a register. A pass that reads a slot the pass ahead will write spends one
@@ -217,9 +219,10 @@ decision needs. The table gives the designed pipeline.
 
 Resolution and exit selection are registered separately, because resolving a
 tree and picking the two oldest contexts in one cycle is about 30 gate levels.
-This adds one cycle to the plan's base. Derived features add two cycles and
-one further cycle for a second landing beat, and each row queued ahead in a
-lane bank adds one cycle. The measured figures are given in the README with
+This adds one cycle to the plan's base. Derived features add three cycles
+(map read, compare with the slot registered, state read with the derived
+subtract), one more than the plan, and one further cycle for a second landing
+beat. Each row queued ahead in a lane bank adds one cycle. The measured figures are given in the README with
 the test that measured them.
 
 4.2 Throughput
