@@ -7,3 +7,4 @@ rtl/checkers/ofg_cmp_chk.sv
 rtl/checkers/ofg_acc_chk.sv
 rtl/checkers/ofg_trg_chk.sv
 rtl/checkers/ofg_csr_chk.sv
+rtl/checkers/ofg_mdl_chk.sv

@@ -5,7 +5,10 @@
 
 module ofg_mdl (
     input wire clk,
+    // The bound checker samples rst_n in its properties.
+    /* verilator lint_off SYNCASYNCNET */
     input wire rst_n,
+    /* verilator lint_on SYNCASYNCNET */
 
     // commands
     input  wire         csr_mdl_cmd_valid,
