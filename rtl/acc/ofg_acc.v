@@ -158,7 +158,6 @@ module ofg_acc (
 
   integer                       c;
   integer                       s;
-  integer                       g;
 
   // ==========================================================================
   // Context state
@@ -189,31 +188,45 @@ module ofg_acc (
   wire [GROUP_W-1:0] pw_group = mdl_pw_addr[POS_W-1+:GROUP_W];
   wire [1:0] pw_shape = mdl_cfg_shape[2*mdl_pw_bank+:2];
 
-  reg [2*POS_W-1:0] pw_addr;
-  reg pw_mem;
-  reg [POS_W-1:0] pw_leaf_index;
-  integer w;
-  integer k;
-  integer i;
+  // The two leaves of a beat differ in bit 0 only, so they share a memory.
+  localparam integer CODES = 4;
 
-  always @(*) begin
-    pw_addr = {2 * POS_W{1'b0}};
-    pw_mem  = 1'b0;
-    k       = 0;
-    for (w = 0; w < 2; w = w + 1) begin
-      pw_leaf_index = {pw_pair, w[0]};
-      pw_addr[w*POS_W+POS_W-1] = mdl_pw_bank;
-      for (s = 0; s < SHAPES; s = s + 1) begin
-        if (pw_shape == s[1:0]) begin
-          k = (DEPTH_MIN + s < POS_W) ? DEPTH_MIN + s : POS_W - 1;
-          pw_mem = pw_leaf_index[k];
-          for (i = 0; i < POS_W - 1; i = i + 1) begin
-            pw_addr[w*POS_W+i] = (i < k) ? pw_leaf_index[i] : pw_leaf_index[i+1];
+  wire [2*POS_W-1:0] pw_addr;
+  wire [  CODES-1:0] pw_mem_by_shape;
+  wire               pw_mem = pw_mem_by_shape[pw_shape];
+
+  genvar gw;
+  genvar gs;
+  genvar gg;
+  genvar gc;
+
+  generate
+    for (gw = 0; gw < 2; gw = gw + 1) begin : g_pw_leaf
+      localparam [0:0] HALF = gw;
+
+      wire [POS_W-1:0] leaf = {pw_pair, HALF};
+      wire [POS_W-2:0] upper = leaf[POS_W-1:1];
+      wire [CODES*(POS_W-1)-1:0] index_by_shape;
+
+      for (gs = 0; gs < CODES; gs = gs + 1) begin : g_shape
+        if (gs < SHAPES) begin : g_used
+          localparam integer SEL = (DEPTH_MIN + gs < POS_W) ? DEPTH_MIN + gs : POS_W - 1;
+          localparam [POS_W-2:0] LOW = (1 << SEL) - 1;
+          assign index_by_shape[gs*(POS_W-1)+:POS_W-1] = (upper & ~LOW) | (leaf[POS_W-2:0] & LOW);
+          if (gw == 1) begin : g_mem
+            assign pw_mem_by_shape[gs] = leaf[SEL];
+          end
+        end else begin : g_unused
+          assign index_by_shape[gs*(POS_W-1)+:POS_W-1] = {(POS_W - 1) {1'b0}};
+          if (gw == 1) begin : g_mem
+            assign pw_mem_by_shape[gs] = 1'b0;
           end
         end
       end
+
+      assign pw_addr[gw*POS_W+:POS_W] = {mdl_pw_bank, index_by_shape[pw_shape*(POS_W-1)+:POS_W-1]};
     end
-  end
+  endgenerate
 
   wire [EXITS-1:0] port_free = ~cmp_acc_exit_valid;
   wire wb_free = port_free[2*wb_group_q+wb_mem_q];
@@ -255,7 +268,6 @@ module ofg_acc (
   wire [GROUPS*SLOTS*DELTA_W-1:0] group_high;
   wire [GROUPS*SLOTS*2-1:0] group_count;
 
-  genvar gg;
   generate
     for (gg = 0; gg < GROUPS; gg = gg + 1) begin : g_group
       wire [1:0] wr_en = {2{wb_fire & (wb_group_q == gg)}} & {wb_mem_q, ~wb_mem_q};
@@ -291,12 +303,8 @@ module ofg_acc (
   reg [SLOTS*CTX_W-1:0] add_ctx_q;
 
   always @(*) begin
-    slot_used = {SLOTS{1'b0}};
-    for (g = 0; g < EXITS; g = g + 1) begin
-      if (cmp_acc_exit_valid[g]) begin
-        slot_used[cmp_acc_exit_slot[g]] = 1'b1;
-      end
-    end
+    slot_used[0] = |(cmp_acc_exit_valid & ~cmp_acc_exit_slot);
+    slot_used[1] = |(cmp_acc_exit_valid & cmp_acc_exit_slot);
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -320,38 +328,48 @@ module ofg_acc (
   // ==========================================================================
   // Carry-save stage, cycle 8
   // ==========================================================================
-  reg [GROUPS*OFG_SCORE_W-1:0] low_operands[0:SLOTS-1];
-  reg [GROUPS*OFG_SCORE_W-1:0] high_operands[0:SLOTS-1];
-  reg [COUNT_W-1:0] exits_in_sum[0:SLOTS-1];
-
-  always @(*) begin
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      exits_in_sum[s] = {COUNT_W{1'b0}};
-      for (g = 0; g < GROUPS; g = g + 1) begin
-        low_operands[s][g*OFG_SCORE_W+:OFG_SCORE_W] = {
-          {(OFG_SCORE_W - DELTA_W) {1'b0}}, group_low[(g*SLOTS+s)*DELTA_W+:DELTA_W]
-        };
-        high_operands[s][g*OFG_SCORE_W+:OFG_SCORE_W] = {
-          {(OFG_SCORE_W - DELTA_W) {1'b0}}, group_high[(g*SLOTS+s)*DELTA_W+:DELTA_W]
-        };
-        exits_in_sum[s] = exits_in_sum[s] + {{(COUNT_W - 2) {1'b0}}, group_count[(g*SLOTS+s)*2+:2]};
-      end
-    end
-  end
-
   wire [SLOTS*OFG_SCORE_W-1:0] low_sum;
   wire [SLOTS*OFG_SCORE_W-1:0] low_carry;
   wire [SLOTS*OFG_SCORE_W-1:0] high_sum;
   wire [SLOTS*OFG_SCORE_W-1:0] high_carry;
+  wire [    SLOTS*COUNT_W-1:0] exits_in_sum;
 
-  genvar gs;
+  reg  [SLOTS*OFG_SCORE_W-1:0] low_sum_q;
+  reg  [SLOTS*OFG_SCORE_W-1:0] low_carry_q;
+  reg  [SLOTS*OFG_SCORE_W-1:0] high_sum_q;
+  reg  [SLOTS*OFG_SCORE_W-1:0] high_carry_q;
+  reg  [    SLOTS*COUNT_W-1:0] exits_q;
+
   generate
     for (gs = 0; gs < SLOTS; gs = gs + 1) begin : g_slot
+      wire    [GROUPS*OFG_SCORE_W-1:0] low_operands;
+      wire    [GROUPS*OFG_SCORE_W-1:0] high_operands;
+      reg     [           COUNT_W-1:0] exits;
+      integer                          group;
+
+      for (gg = 0; gg < GROUPS; gg = gg + 1) begin : g_operand
+        assign low_operands[gg*OFG_SCORE_W+:OFG_SCORE_W] = {
+          {(OFG_SCORE_W - DELTA_W) {1'b0}}, group_low[(gg*SLOTS+gs)*DELTA_W+:DELTA_W]
+        };
+        assign high_operands[gg*OFG_SCORE_W+:OFG_SCORE_W] = {
+          {(OFG_SCORE_W - DELTA_W) {1'b0}}, group_high[(gg*SLOTS+gs)*DELTA_W+:DELTA_W]
+        };
+      end
+
+      always @(*) begin
+        exits = {COUNT_W{1'b0}};
+        for (group = 0; group < GROUPS; group = group + 1) begin
+          exits = exits + {{(COUNT_W - 2) {1'b0}}, group_count[(group*SLOTS+gs)*2+:2]};
+        end
+      end
+
+      assign exits_in_sum[gs*COUNT_W+:COUNT_W] = exits;
+
       ofg_acc_csa #(
           .N(GROUPS),
           .W(OFG_SCORE_W)
       ) u_low_csa (
-          .operands(low_operands[gs]),
+          .operands(low_operands),
           .sum     (low_sum[gs*OFG_SCORE_W+:OFG_SCORE_W]),
           .carry   (low_carry[gs*OFG_SCORE_W+:OFG_SCORE_W])
       );
@@ -360,25 +378,19 @@ module ofg_acc (
           .N(GROUPS),
           .W(OFG_SCORE_W)
       ) u_high_csa (
-          .operands(high_operands[gs]),
+          .operands(high_operands),
           .sum     (high_sum[gs*OFG_SCORE_W+:OFG_SCORE_W]),
           .carry   (high_carry[gs*OFG_SCORE_W+:OFG_SCORE_W])
       );
     end
   endgenerate
 
-  reg [SLOTS*OFG_SCORE_W-1:0] low_sum_q;
-  reg [SLOTS*OFG_SCORE_W-1:0] low_carry_q;
-  reg [SLOTS*OFG_SCORE_W-1:0] high_sum_q;
-  reg [SLOTS*OFG_SCORE_W-1:0] high_carry_q;
-  reg [SLOTS*COUNT_W-1:0] exits_q;
-
   always @(posedge clk) begin
     low_sum_q    <= low_sum;
     low_carry_q  <= low_carry;
     high_sum_q   <= high_sum;
     high_carry_q <= high_carry;
-    exits_q      <= {exits_in_sum[1], exits_in_sum[0]};
+    exits_q      <= exits_in_sum;
   end
 
   // ==========================================================================
@@ -386,36 +398,34 @@ module ofg_acc (
   // ==========================================================================
   // L + sum + carry goes through one more 3:2 level. U - sum - carry is
   // U + ~sum + ~carry + 2, with one +1 in the free carry bit and one as
-  // carry-in.
-  reg [SLOTS*OFG_SCORE_W-1:0] low_next;
-  reg [SLOTS*OFG_SCORE_W-1:0] high_next;
-  reg [OFG_SCORE_W-1:0] bound;
-  reg [OFG_SCORE_W-1:0] x;
-  reg [OFG_SCORE_W-1:0] y;
-  reg [OFG_SCORE_W-1:0] z;
-  reg [OFG_SCORE_W-1:0] part;
-  // the carry out of the top bit is dropped, bounds are modulo 2^24
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [OFG_SCORE_W-1:0] majority;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // carry-in. The carry out of the top bit is dropped, so bounds are modulo
+  // 2^24.
+  wire [SLOTS*OFG_SCORE_W-1:0] low_next;
+  wire [SLOTS*OFG_SCORE_W-1:0] high_next;
 
-  always @(*) begin
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      bound = low_q[add_ctx_q[s*CTX_W+:CTX_W]*OFG_SCORE_W+:OFG_SCORE_W];
-      x = low_sum_q[s*OFG_SCORE_W+:OFG_SCORE_W];
-      y = low_carry_q[s*OFG_SCORE_W+:OFG_SCORE_W];
-      part = bound ^ x ^ y;
-      majority = (bound & x) | (bound & y) | (x & y);
-      low_next[s*OFG_SCORE_W+:OFG_SCORE_W] = part + {majority[OFG_SCORE_W-2:0], 1'b0};
+  generate
+    for (gs = 0; gs < SLOTS; gs = gs + 1) begin : g_bound
+      wire [CTX_W-1:0] ctx = add_ctx_q[gs*CTX_W+:CTX_W];
 
-      bound = high_q[add_ctx_q[s*CTX_W+:CTX_W]*OFG_SCORE_W+:OFG_SCORE_W];
-      x = ~high_sum_q[s*OFG_SCORE_W+:OFG_SCORE_W];
-      z = ~high_carry_q[s*OFG_SCORE_W+:OFG_SCORE_W];
-      part = bound ^ x ^ z;
-      majority = (bound & x) | (bound & z) | (x & z);
-      high_next[s*OFG_SCORE_W+:OFG_SCORE_W] = part + {majority[OFG_SCORE_W-2:0], 1'b1} + 1'b1;
+      wire [OFG_SCORE_W-1:0] low = low_q[ctx*OFG_SCORE_W+:OFG_SCORE_W];
+      wire [OFG_SCORE_W-1:0] low_x = low_sum_q[gs*OFG_SCORE_W+:OFG_SCORE_W];
+      wire [OFG_SCORE_W-1:0] low_y = low_carry_q[gs*OFG_SCORE_W+:OFG_SCORE_W];
+      wire [OFG_SCORE_W-2:0] low_majority = (low[OFG_SCORE_W-2:0] & low_x[OFG_SCORE_W-2:0]) |
+          (low[OFG_SCORE_W-2:0] & low_y[OFG_SCORE_W-2:0]) |
+          (low_x[OFG_SCORE_W-2:0] & low_y[OFG_SCORE_W-2:0]);
+
+      wire [OFG_SCORE_W-1:0] high = high_q[ctx*OFG_SCORE_W+:OFG_SCORE_W];
+      wire [OFG_SCORE_W-1:0] high_x = ~high_sum_q[gs*OFG_SCORE_W+:OFG_SCORE_W];
+      wire [OFG_SCORE_W-1:0] high_y = ~high_carry_q[gs*OFG_SCORE_W+:OFG_SCORE_W];
+      wire [OFG_SCORE_W-2:0] high_majority = (high[OFG_SCORE_W-2:0] & high_x[OFG_SCORE_W-2:0]) |
+          (high[OFG_SCORE_W-2:0] & high_y[OFG_SCORE_W-2:0]) |
+          (high_x[OFG_SCORE_W-2:0] & high_y[OFG_SCORE_W-2:0]);
+
+      assign low_next[gs*OFG_SCORE_W+:OFG_SCORE_W] = (low ^ low_x ^ low_y) + {low_majority, 1'b0};
+      assign high_next[gs*OFG_SCORE_W+:OFG_SCORE_W] = (high ^ high_x ^ high_y) +
+          {high_majority, 1'b1} + 1'b1;
     end
-  end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -452,29 +462,35 @@ module ofg_acc (
   // ==========================================================================
   // Busy and done
   // ==========================================================================
-  reg [CTX-1:0] busy;
-  reg [CTX-1:0] done;
-  reg [COUNT_W-1:0] trees;
+  wire [CTX-1:0] busy;
+  wire [CTX-1:0] done;
 
-  always @(*) begin
-    for (c = 0; c < CTX; c = c + 1) begin
-      busy[c] = 1'b0;
-      for (s = 0; s < SLOTS; s = s + 1) begin
-        busy[c] = busy[c] |
-            (read_valid_q[s] & (read_ctx_q[s*CTX_W+:CTX_W] == c[CTX_W-1:0])) |
-            (sum_valid_q[s] & (sum_ctx_q[s*CTX_W+:CTX_W] == c[CTX_W-1:0])) |
-            (add_valid_q[s] & (add_ctx_q[s*CTX_W+:CTX_W] == c[CTX_W-1:0]));
+  generate
+    for (gc = 0; gc < CTX; gc = gc + 1) begin : g_ctx
+      localparam [CTX_W-1:0] CODE = gc;
+
+      wire [        SLOTS-1:0] in_pipe;
+      wire [CODES*COUNT_W-1:0] trees_by_shape;
+
+      for (gs = 0; gs < SLOTS; gs = gs + 1) begin : g_stage
+        assign in_pipe[gs] = (read_valid_q[gs] & (read_ctx_q[gs*CTX_W+:CTX_W] == CODE)) |
+            (sum_valid_q[gs] & (sum_ctx_q[gs*CTX_W+:CTX_W] == CODE)) |
+            (add_valid_q[gs] & (add_ctx_q[gs*CTX_W+:CTX_W] == CODE));
       end
 
-      trees = {COUNT_W{1'b0}};
-      for (s = 0; s < SHAPES; s = s + 1) begin
-        if (ctx_shape_q[2*c+:2] == s[1:0]) begin
-          trees = TREES_COUNT >> s;
+      for (gw = 0; gw < CODES; gw = gw + 1) begin : g_shape
+        if (gw < SHAPES) begin : g_used
+          assign trees_by_shape[gw*COUNT_W+:COUNT_W] = TREES_COUNT >> gw;
+        end else begin : g_unused
+          assign trees_by_shape[gw*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
         end
       end
-      done[c] = (count_q[c*COUNT_W+:COUNT_W] == trees);
+
+      assign busy[gc] = |in_pipe;
+      assign done[gc] = count_q[gc*COUNT_W+:COUNT_W] ==
+          trees_by_shape[ctx_shape_q[2*gc+:2]*COUNT_W+:COUNT_W];
     end
-  end
+  endgenerate
 
   assign acc_fsb_busy = busy;
   assign acc_fsb_done = done;

@@ -51,61 +51,51 @@ module ofg_acc_csa (
   // ==========================================================================
   // Each level compresses operands in triples and passes the rest through.
   // The carry out of the top bit is dropped, so sums are modulo 2^W.
-  reg [W-1:0] level_in[0:N];
-  reg [W-1:0] level_out[0:N];
-  reg [W-1:0] x;
-  reg [W-1:0] y;
-  reg [W-1:0] z;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [W-1:0] majority;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [W-1:0] sum_r;
-  reg [W-1:0] carry_r;
-  integer l;
-  integer i;
-  integer count;
-  integer triples;
+  genvar gl;
+  genvar gi;
 
-  always @(*) begin
-    for (i = 0; i <= N; i = i + 1) begin
-      level_in[i]  = (i < N) ? operands[i*W+:W] : {W{1'b0}};
-      level_out[i] = {W{1'b0}};
-    end
-    x        = {W{1'b0}};
-    y        = {W{1'b0}};
-    z        = {W{1'b0}};
-    majority = {W{1'b0}};
-    count    = N;
-    triples  = 0;
+  generate
+    for (gl = 0; gl < LEVELS; gl = gl + 1) begin : g_level
+      localparam integer COUNT = count_after(N, gl);
+      localparam integer TRIPLES = COUNT / 3;
+      localparam integer REST = COUNT - 3 * TRIPLES;
+      localparam integer NEXT = 2 * TRIPLES + REST;
 
-    for (l = 0; l < LEVELS; l = l + 1) begin
-      count   = count_after(N, l);
-      triples = count / 3;
-      for (i = 0; i <= N; i = i + 1) begin
-        level_out[i] = {W{1'b0}};
+      wire [COUNT*W-1:0] level_in;
+      wire [ NEXT*W-1:0] level_out;
+
+      if (gl == 0) begin : g_first
+        assign level_in = operands;
+      end else begin : g_next
+        assign level_in = g_level[gl-1].level_out;
       end
-      for (i = 0; i < N; i = i + 1) begin
-        if (i < triples) begin
-          x = level_in[3*i];
-          y = level_in[3*i+1];
-          z = level_in[3*i+2];
-          majority = (x & y) | (x & z) | (y & z);
-          level_out[2*i] = x ^ y ^ z;
-          level_out[2*i+1] = {majority[W-2:0], 1'b0};
-        end else if (i < count - 2 * triples) begin
-          level_out[i+triples] = level_in[i+2*triples];
-        end
+
+      for (gi = 0; gi < TRIPLES; gi = gi + 1) begin : g_triple
+        wire [W-1:0] x = level_in[(3*gi)*W+:W];
+        wire [W-1:0] y = level_in[(3*gi+1)*W+:W];
+        wire [W-1:0] z = level_in[(3*gi+2)*W+:W];
+        wire [W-2:0] majority = (x[W-2:0] & y[W-2:0]) | (x[W-2:0] & z[W-2:0]) |
+            (y[W-2:0] & z[W-2:0]);
+
+        assign level_out[(2*gi)*W+:W]   = x ^ y ^ z;
+        assign level_out[(2*gi+1)*W+:W] = {majority, 1'b0};
       end
-      for (i = 0; i <= N; i = i + 1) begin
-        level_in[i] = level_out[i];
+
+      for (gi = 0; gi < REST; gi = gi + 1) begin : g_pass
+        assign level_out[(2*TRIPLES+gi)*W+:W] = level_in[(3*TRIPLES+gi)*W+:W];
       end
     end
 
-    sum_r   = level_in[0];
-    carry_r = (N > 1) ? level_in[1] : {W{1'b0}};
-  end
-
-  assign sum   = sum_r;
-  assign carry = carry_r;
+    if (LEVELS > 0) begin : g_result
+      assign sum   = g_level[LEVELS-1].level_out[0+:W];
+      assign carry = g_level[LEVELS-1].level_out[W+:W];
+    end else if (N > 1) begin : g_pair
+      assign sum   = operands[0+:W];
+      assign carry = operands[W+:W];
+    end else begin : g_single
+      assign sum   = operands[0+:W];
+      assign carry = {W{1'b0}};
+    end
+  endgenerate
 
 endmodule

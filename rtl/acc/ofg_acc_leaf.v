@@ -57,40 +57,44 @@ module ofg_acc_leaf (
   // ==========================================================================
   // The memory select bit is removed from the leaf index: the tree's low bit
   // for depths below POS_W, the leaf's top bit for a single tree.
-  reg [MEMS*ADDR_W-1:0] rd_addr;
-  reg [POS_W-1:0] leaf;
-  reg [1:0] shape;
-  reg bank;
-  integer m;
-  integer s;
-  integer k;
-  integer i;
+  localparam integer CODES = 4;
 
-  always @(*) begin
-    rd_addr = {MEMS * ADDR_W{1'b0}};
-    k       = 0;
-    for (m = 0; m < MEMS; m = m + 1) begin
-      leaf = exit_leaf[m*POS_W+:POS_W];
-      shape = slot_shape[2*exit_slot[m]+:2];
-      bank = slot_bank[exit_slot[m]];
-      rd_addr[m*ADDR_W+ADDR_W-1] = bank;
-      for (s = 0; s < SHAPES; s = s + 1) begin
-        if (shape == s[1:0]) begin
-          k = (DEPTH_MIN + s < POS_W) ? DEPTH_MIN + s : POS_W - 1;
-          for (i = 0; i < POS_W - 1; i = i + 1) begin
-            rd_addr[m*ADDR_W+i] = (i < k) ? leaf[i] : leaf[i+1];
-          end
+  wire [MEMS*ADDR_W-1:0] rd_addr;
+
+  genvar gm;
+  genvar gs;
+
+  generate
+    for (gm = 0; gm < MEMS; gm = gm + 1) begin : g_addr
+      wire [          POS_W-1:0] leaf = exit_leaf[gm*POS_W+:POS_W];
+      wire [                1:0] shape = slot_shape[2*exit_slot[gm]+:2];
+      wire [CODES*(POS_W-1)-1:0] index_by_shape;
+
+      for (gs = 0; gs < CODES; gs = gs + 1) begin : g_shape
+        if (gs < SHAPES) begin : g_used
+          localparam integer SEL = (DEPTH_MIN + gs < POS_W) ? DEPTH_MIN + gs : POS_W - 1;
+          localparam [POS_W-2:0] LOW = (1 << SEL) - 1;
+          wire [POS_W-2:0] upper = leaf[POS_W-1:1];
+          assign index_by_shape[gs*(POS_W-1)+:POS_W-1] = (upper & ~LOW) | (leaf[POS_W-2:0] & LOW);
+        end else begin : g_unused
+          assign index_by_shape[gs*(POS_W-1)+:POS_W-1] = {(POS_W - 1) {1'b0}};
         end
       end
+
+      assign rd_addr[gm*ADDR_W+:ADDR_W] = {
+        slot_bank[exit_slot[gm]], index_by_shape[shape*(POS_W-1)+:POS_W-1]
+      };
     end
-  end
+  endgenerate
 
   // ==========================================================================
   // Memories
   // ==========================================================================
+  // the bounds need only the distances, not the leaf values
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [MEMS*OFG_LEAF_WORD_W-1:0] word;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  genvar gm;
   generate
     for (gm = 0; gm < MEMS; gm = gm + 1) begin : g_mem
       ofg_ram_sp #(
@@ -126,26 +130,36 @@ module ofg_acc_leaf (
   // ==========================================================================
   // Group deltas
   // ==========================================================================
-  reg [SLOTS*DELTA_W-1:0] delta_low;
-  reg [SLOTS*DELTA_W-1:0] delta_high;
-  reg [SLOTS*2-1:0] count;
+  wire [ MEMS*DELTA_W-1:0] dist_low;
+  wire [ MEMS*DELTA_W-1:0] dist_high;
+  wire [SLOTS*DELTA_W-1:0] delta_low;
+  wire [SLOTS*DELTA_W-1:0] delta_high;
+  wire [      SLOTS*2-1:0] count;
 
-  always @(*) begin
-    delta_low  = {SLOTS * DELTA_W{1'b0}};
-    delta_high = {SLOTS * DELTA_W{1'b0}};
-    count      = {SLOTS * 2{1'b0}};
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      for (m = 0; m < MEMS; m = m + 1) begin
-        if (rd_valid_q[m] && rd_slot_q[m] == s[0]) begin
-          delta_low[s*DELTA_W+:DELTA_W] = delta_low[s*DELTA_W+:DELTA_W] +
-              {1'b0, word[m*OFG_LEAF_WORD_W+OFG_LEAF_DMIN_LSB+:OFG_DIST_W]};
-          delta_high[s*DELTA_W+:DELTA_W] = delta_high[s*DELTA_W+:DELTA_W] +
-              {1'b0, word[m*OFG_LEAF_WORD_W+OFG_LEAF_DMAX_LSB+:OFG_DIST_W]};
-          count[s*2+:2] = count[s*2+:2] + 2'd1;
-        end
-      end
+  generate
+    for (gm = 0; gm < MEMS; gm = gm + 1) begin : g_dist
+      assign dist_low[gm*DELTA_W+:DELTA_W] = {
+        1'b0, word[gm*OFG_LEAF_WORD_W+OFG_LEAF_DMIN_LSB+:OFG_DIST_W]
+      };
+      assign dist_high[gm*DELTA_W+:DELTA_W] = {
+        1'b0, word[gm*OFG_LEAF_WORD_W+OFG_LEAF_DMAX_LSB+:OFG_DIST_W]
+      };
     end
-  end
+
+    for (gs = 0; gs < SLOTS; gs = gs + 1) begin : g_slot
+      localparam [0:0] SLOT = gs;
+
+      wire [MEMS-1:0] take = rd_valid_q & ~(rd_slot_q ^{MEMS{SLOT}});
+
+      assign delta_low[gs*DELTA_W+:DELTA_W] =
+          ({DELTA_W{take[0]}} & dist_low[0+:DELTA_W]) +
+          ({DELTA_W{take[1]}} & dist_low[DELTA_W+:DELTA_W]);
+      assign delta_high[gs*DELTA_W+:DELTA_W] =
+          ({DELTA_W{take[0]}} & dist_high[0+:DELTA_W]) +
+          ({DELTA_W{take[1]}} & dist_high[DELTA_W+:DELTA_W]);
+      assign count[gs*2+:2] = {1'b0, take[0]} + {1'b0, take[1]};
+    end
+  endgenerate
 
   always @(posedge clk) begin
     delta_low_q  <= delta_low;

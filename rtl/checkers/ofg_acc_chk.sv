@@ -25,8 +25,13 @@ module ofg_acc_chk #(
     input wire [CTX*24-1:0] low_q,
     input wire [CTX*24-1:0] high_q,
     input wire              wb_fire,
-    input wire              wb_free
+    input wire              wb_free,
+    input wire              acc_pw_ready
 );
+
+  // Assertions sample rst_n for disable iff, which Verilator reports against
+  // the asynchronous reset of the design.
+  /* verilator lint_off SYNCASYNCNET */
 
   // ==========================================================================
   // Shadow state
@@ -93,6 +98,26 @@ module ofg_acc_chk #(
   // ==========================================================================
   a_write_free :
   assert property (@(posedge clk) disable iff (!rst_n) wb_fire |-> wb_free);
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  // in_reset is set by a falling rst_n or by a clock edge with rst_n low, the
+  // events that reset the unit's flops. A simulation that starts with rst_n
+  // already low has no falling edge, so the check begins one edge later.
+  logic in_reset;
+
+  initial in_reset = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_reset <= 1'b1;
+    else in_reset <= 1'b0;
+  end
+
+  a_ready_reset :
+  assert property (@(posedge clk) in_reset |-> !acc_pw_ready && !acc_trg_valid);
+
+  /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 

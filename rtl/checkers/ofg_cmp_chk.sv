@@ -26,8 +26,13 @@ module ofg_cmp_chk #(
     input wire [      GROUPS*LB_PER_GROUP-1:0] upd_valid,
     input wire [GROUPS*LB_PER_GROUP*CTX_W-1:0] upd_ctx,
     input wire                                 pw_write,
-    input wire                                 lb_busy
+    input wire                                 lb_busy,
+    input wire                                 cmp_pw_ready
 );
+
+  // Assertions sample rst_n for disable iff, which Verilator reports against
+  // the asynchronous reset of the design.
+  /* verilator lint_off SYNCASYNCNET */
 
   localparam int TREES = 1 << (POS_W - DEPTH_MIN);
   localparam int WAIT_LIMIT = 8 * CTX * TREES;
@@ -96,10 +101,7 @@ module ofg_cmp_chk #(
     end else begin
       exited_q <= exited_q | exit_now;
       for (int c = 0; c < CTX; c++) begin
-        int sent;
-        sent = 0;
-        for (int i = 0; i < GROUPS * TREES; i++) sent += int'(exit_now[c*GROUPS*TREES+i]);
-        exits_q[c] <= exits_q[c] + sent;
+        exits_q[c] <= exits_q[c] + int'($countones(exit_now[c*GROUPS*TREES+:GROUPS*TREES]));
         if (ctx_evaluated[c] && allocated_q[c]) wait_q[c] <= wait_q[c] + 1;
         else wait_q[c] <= 0;
         if (fsb_ctx_alloc_valid && fsb_ctx_alloc_ctx == CTX_W'(c)) begin
@@ -160,6 +162,26 @@ module ofg_cmp_chk #(
   // ==========================================================================
   a_write_no_read :
   assert property (@(posedge clk) disable iff (!rst_n) pw_write |-> !lb_busy);
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  // in_reset is set by a falling rst_n or by a clock edge with rst_n low, the
+  // events that reset the unit's flops. A simulation that starts with rst_n
+  // already low has no falling edge, so the check begins one edge later.
+  logic in_reset;
+
+  initial in_reset = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_reset <= 1'b1;
+    else in_reset <= 1'b0;
+  end
+
+  a_ready_reset :
+  assert property (@(posedge clk) in_reset |-> !cmp_pw_ready && cmp_acc_exit_valid == '0);
+
+  /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 

@@ -230,7 +230,7 @@ module ofg_cmp (
       wire [GROUPS-1:0] pending_in;
       wire [   CTX-1:0] older;
 
-      for (gg = 0; gg < GROUPS; gg = gg + 1) begin : g_group
+      for (gg = 0; gg < GROUPS; gg = gg + 1) begin : g_pending
         assign pending_in[gg] = group_pending[gg*CTX+gc];
       end
 
@@ -323,7 +323,7 @@ module ofg_cmp (
         assign compare_hit[gb] = upd_valid[gb] & (upd_ctx[gb*CTX_W+:CTX_W] == CODE);
       end
 
-      for (gg = 0; gg < GROUPS; gg = gg + 1) begin : g_group
+      for (gg = 0; gg < GROUPS; gg = gg + 1) begin : g_evaluated
         assign evaluated_in[gg] = group_evaluated[gg*CTX+gc];
       end
 

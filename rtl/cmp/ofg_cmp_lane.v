@@ -104,36 +104,73 @@ module ofg_cmp_lane (
   // ==========================================================================
   // Compare
   // ==========================================================================
+  // Positions are decoded in chunks of 32 leaves, a two-level decode.
   localparam integer CODES = 4;
+  localparam integer LOW_W = (POS_W > 5) ? 5 : POS_W;
+  localparam integer CHUNK = 1 << LOW_W;
+  localparam integer CHUNKS = LEAVES / CHUNK;
 
-  wire [       1:0] shape = mdl_cfg_shape[2*bank_q+:2];
-  wire [LEAVES-1:0] lane_eval                          [0:LANES-1];
-  wire [LEAVES-1:0] lane_right                         [0:LANES-1];
+  // Elaboration-time constants are computed by functions rather than by
+  // localparams inside the generate loops, because a simulator that makes
+  // every object visible would keep one copy per loop pass.
+
+  // tree depth of a shape code
+  function integer depth_of;
+    input integer code;
+    depth_of = DEPTH_MIN + code;
+  endfunction
+
+  // level of the tree roots of a shape code
+  function integer top_of;
+    input integer code;
+    top_of = POS_W - DEPTH_MIN - code;
+  endfunction
+
+  wire [             1:0] shape = mdl_cfg_shape[2*bank_q+:2];
+  wire [       CODES-1:0] shape_hot = {{(CODES - 1) {1'b0}}, 1'b1} << shape;
+  wire [ LANES*CODES-1:0] heap_by_shape;
+  wire [LANES*CHUNKS-1:0] chunk_hot;
+  wire [       LANES-1:0] hit;
+  wire [       LANES-1:0] right;
+  wire [LANES*LEAVES-1:0] lane_eval;
+  wire [LANES*LEAVES-1:0] lane_right;
 
   genvar gl;
   genvar gs;
+  genvar gk;
+  genvar gt;
 
   generate
     for (gl = 0; gl < LANES; gl = gl + 1) begin : g_compare
-      wire [OFG_THR_W-1:0] threshold = node_row[gl*REC_W+OFG_REC_THR_LSB+:OFG_THR_W];
-      wire [    POS_W-1:0] position = node_row[gl*REC_W+OFG_REC_POS_LSB+:POS_W];
-      wire [    CODES-1:0] heap_by_shape;
-
       // heap 0 marks an empty record
       for (gs = 0; gs < CODES; gs = gs + 1) begin : g_shape
         if (gs < SHAPES) begin : g_used
-          localparam [POS_W-1:0] HEAP_MASK = (1 << (DEPTH_MIN + gs)) - 1;
-          assign heap_by_shape[gs] = |(position & HEAP_MASK);
+          assign heap_by_shape[gl*CODES+gs] = |node_row[gl*REC_W+OFG_REC_POS_LSB+:depth_of(gs)];
         end else begin : g_unused
-          assign heap_by_shape[gs] = 1'b0;
+          assign heap_by_shape[gl*CODES+gs] = 1'b0;
         end
       end
 
-      wire hit = upd_valid_q & heap_by_shape[shape];
-      wire right = hit & ($signed(value_q) > $signed(threshold));
+      if (CHUNKS > 1) begin : g_split
+        assign chunk_hot[gl*CHUNKS+:CHUNKS] = {{(CHUNKS - 1) {1'b0}}, 1'b1} <<
+            node_row[gl*REC_W+OFG_REC_POS_LSB+LOW_W+:POS_W-LOW_W];
+      end else begin : g_whole
+        assign chunk_hot[gl] = 1'b1;
+      end
 
-      assign lane_eval[gl]  = {{(LEAVES - 1) {1'b0}}, hit} << position;
-      assign lane_right[gl] = {{(LEAVES - 1) {1'b0}}, right} << position;
+      assign hit[gl] = upd_valid_q & |(heap_by_shape[gl*CODES+:CODES] & shape_hot);
+      assign right[gl] = hit[gl] & ($signed(
+          value_q
+      ) > $signed(
+          node_row[gl*REC_W+OFG_REC_THR_LSB+:OFG_THR_W]
+      ));
+
+      for (gk = 0; gk < CHUNKS; gk = gk + 1) begin : g_chunk
+        assign lane_eval[gl*LEAVES+gk*CHUNK+:CHUNK] = {CHUNK{chunk_hot[gl*CHUNKS+gk]}} &
+            ({{(CHUNK - 1) {1'b0}}, hit[gl]} << node_row[gl*REC_W+OFG_REC_POS_LSB+:LOW_W]);
+        assign lane_right[gl*LEAVES+gk*CHUNK+:CHUNK] = {CHUNK{chunk_hot[gl*CHUNKS+gk]}} &
+            ({{(CHUNK - 1) {1'b0}}, right[gl]} << node_row[gl*REC_W+OFG_REC_POS_LSB+:LOW_W]);
+      end
     end
   endgenerate
 
@@ -145,8 +182,8 @@ module ofg_cmp_lane (
     eval_any  = {LEAVES{1'b0}};
     right_any = {LEAVES{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      eval_any  = eval_any | lane_eval[lane];
-      right_any = right_any | lane_right[lane];
+      eval_any  = eval_any | lane_eval[lane*LEAVES+:LEAVES];
+      right_any = right_any | lane_right[lane*LEAVES+:LEAVES];
     end
   end
 
@@ -156,44 +193,65 @@ module ofg_cmp_lane (
   // Left subtree masks
   // ==========================================================================
   // The trees of every shape are subtrees of one complete tree of depth
-  // POS_W over the group. A node kills the leaves below it when one of its
-  // ancestors that holds it in the left subtree went right. Nodes above the
-  // tree roots of a shape never go right.
+  // POS_W over the group, and level l of every tree is one slice of the
+  // group vector and one slice of the heap vector. A leaf dies when an
+  // ancestor that holds it in its left subtree went right. Nodes above the
+  // tree roots never go right.
+  wire [CODES*LEAVES-1:0] right_by_shape;
+
   generate
-    for (gl = 1; gl < 2 * LEAVES; gl = gl + 1) begin : g_node
-      localparam integer LEVEL = $clog2(gl + 1) - 1;
+    for (gs = 0; gs < CODES; gs = gs + 1) begin : g_layout
+      if (gs < SHAPES) begin : g_used
+        assign right_by_shape[gs*LEAVES+:(1<<top_of(gs))] = {(1 << top_of(gs)) {1'b0}};
 
-      wire kill;
-
-      if (gl == 1) begin : g_top
-        assign kill = 1'b0;
-      end else begin : g_below
-        localparam integer PARENT = gl / 2;
-        localparam integer PARENT_LEVEL = LEVEL - 1;
-
-        wire [CODES-1:0] right_by_shape;
-
-        for (gs = 0; gs < CODES; gs = gs + 1) begin : g_shape
-          localparam integer DEPTH = DEPTH_MIN + gs;
-          localparam integer TOP = POS_W - DEPTH;
-          localparam integer BELOW = PARENT_LEVEL - TOP;
-
-          if (gs >= SHAPES || BELOW < 0 || gl % 2 == 1) begin : g_none
-            assign right_by_shape[gs] = 1'b0;
-          end else begin : g_left
-            localparam integer TREE = (PARENT >> BELOW) - (1 << TOP);
-            localparam integer POS = (TREE << DEPTH) + (1 << BELOW) + (PARENT % (1 << BELOW));
-            assign right_by_shape[gs] = right_any[POS];
+        for (gk = 0; gk < depth_of(gs); gk = gk + 1) begin : g_depth
+          for (gt = 0; gt < (1 << top_of(gs)); gt = gt + 1) begin : g_slice
+            assign right_by_shape[gs*LEAVES+(1<<(top_of(
+                gs
+            )+gk))+gt*(1<<gk)+:(1<<gk)] = right_any[(gt<<depth_of(
+                gs
+            ))+(1<<gk)+:(1<<gk)];
           end
         end
-
-        assign kill = g_node[PARENT].kill | right_by_shape[shape];
-      end
-
-      if (gl >= LEAVES) begin : g_leaf
-        assign upd_clear[gl-LEAVES] = kill;
+      end else begin : g_unused
+        assign right_by_shape[gs*LEAVES+:LEAVES] = {LEAVES{1'b0}};
       end
     end
   endgenerate
+
+  // heap position 0 holds no node
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [LEAVES-1:0] right_heap;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    case (shape)
+      2'd0:    right_heap = right_by_shape[0*LEAVES+:LEAVES];
+      2'd1:    right_heap = right_by_shape[1*LEAVES+:LEAVES];
+      2'd2:    right_heap = right_by_shape[2*LEAVES+:LEAVES];
+      default: right_heap = right_by_shape[3*LEAVES+:LEAVES];
+    endcase
+  end
+
+  // Level l holds 2^l nodes, and node k of level l is heap node 2^l + k.
+  generate
+    for (gk = 0; gk <= POS_W; gk = gk + 1) begin : g_level
+      wire [(1<<gk)-1:0] kill;
+
+      if (gk == 0) begin : g_top
+        assign kill = 1'b0;
+      end else begin : g_below
+        for (gl = 0; gl < (1 << gk); gl = gl + 1) begin : g_node
+          if (gl % 2 == 0) begin : g_left
+            assign kill[gl] = g_level[gk-1].kill[gl/2] | right_heap[(1<<(gk-1))+gl/2];
+          end else begin : g_right
+            assign kill[gl] = g_level[gk-1].kill[gl/2];
+          end
+        end
+      end
+    end
+  endgenerate
+
+  assign upd_clear = g_level[POS_W].kill;
 
 endmodule

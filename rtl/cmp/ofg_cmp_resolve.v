@@ -28,67 +28,114 @@ module ofg_cmp_resolve (
   input wire [1:0] shape;
   input wire [LEAVES-1:0] alive;
   input wire [LEAVES-1:0] evaluated;
-  output wire [TREES-1:0] resolved;
-  output wire [TREES*POS_W-1:0] exit_leaf;
-  output wire [TREES-1:0] exit_mem;
+  output reg [TREES-1:0] resolved;
+  output reg [TREES*POS_W-1:0] exit_leaf;
+  output reg [TREES-1:0] exit_mem;
   output wire all_evaluated;
 
-  // group positions that hold no node (heap 0) for a tree depth
-  function [LEAVES-1:0] empty_mask;
-    input integer depth;
+  // Elaboration-time constants are computed by functions rather than by
+  // localparams inside the generate loops, because a simulator that makes
+  // every object visible would keep one copy per loop pass.
+
+  // tree depth of a shape code
+  function integer depth_of;
+    input integer code;
+    depth_of = DEPTH_MIN + code;
+  endfunction
+
+  // level of the tree roots of a shape code
+  function integer top_of;
+    input integer code;
+    top_of = POS_W - DEPTH_MIN - code;
+  endfunction
+
+  // leaf index bit that selects the leaf memory
+  function integer mem_bit_of;
+    input integer code;
+    mem_bit_of = (DEPTH_MIN + code < POS_W) ? DEPTH_MIN + code : POS_W - 1;
+  endfunction
+
+  // group positions that hold no node (heap 0), one vector per shape code
+  function [CODES*LEAVES-1:0] empty_masks;
+    input integer codes;
+    integer code;
     integer p;
     begin
-      for (p = 0; p < LEAVES; p = p + 1) begin
-        empty_mask[p] = (p % (1 << depth)) == 0;
+      empty_masks = {CODES * LEAVES{1'b0}};
+      for (code = 0; code < codes; code = code + 1) begin
+        for (p = 0; p < LEAVES; p = p + 1) begin
+          empty_masks[code*LEAVES+p] = (p % (1 << (DEPTH_MIN + code))) == 0;
+        end
       end
     end
   endfunction
 
-  genvar v;
+  // leaf indices 0 to count-1, POS_W bits each
+  function [LEAVES*POS_W-1:0] leaf_numbers;
+    input integer count;
+    integer p;
+    begin
+      leaf_numbers = {LEAVES * POS_W{1'b0}};
+      for (p = 0; p < count; p = p + 1) begin
+        leaf_numbers[p*POS_W+:POS_W] = p[POS_W-1:0];
+      end
+    end
+  endfunction
+
+  localparam [CODES*LEAVES-1:0] EMPTY = empty_masks(SHAPES);
+  localparam [LEAVES*POS_W-1:0] LEAF_NUMBERS = leaf_numbers(LEAVES);
+
   genvar s;
+  genvar l;
   genvar t;
+  genvar v;
 
   // ==========================================================================
   // Evaluated bits in group heap order
   // ==========================================================================
   // Every shape places its trees as the subtrees of one complete tree of
   // depth POS_W over the group, so the search below is shape-independent.
-  // Nodes above the tree roots of a shape read as evaluated.
-  wire [LEAVES-1:1] heap_eval;
-  wire [ CODES-1:0] all_by_shape;
+  // Level l of every tree is one slice of the group vector and one slice
+  // of the heap vector. Nodes above the tree roots read as evaluated.
+  wire [CODES*LEAVES-1:0] heap_by_shape;
+  wire [       CODES-1:0] all_by_shape;
 
   generate
-    for (v = 1; v < LEAVES; v = v + 1) begin : g_heap
-      localparam integer LEVEL = $clog2(v + 1) - 1;
-
-      wire [CODES-1:0] by_shape;
-
-      for (s = 0; s < CODES; s = s + 1) begin : g_shape
-        localparam integer DEPTH = DEPTH_MIN + s;
-        localparam integer TOP = POS_W - DEPTH;
-        localparam integer BELOW = LEVEL - TOP;
-
-        if (s >= SHAPES || BELOW < 0) begin : g_above
-          assign by_shape[s] = 1'b1;
-        end else begin : g_node
-          localparam integer TREE = (v >> BELOW) - (1 << TOP);
-          localparam integer POS = (TREE << DEPTH) + (1 << BELOW) + (v % (1 << BELOW));
-          assign by_shape[s] = evaluated[POS];
-        end
-      end
-
-      assign heap_eval[v] = by_shape[shape];
-    end
-
-    for (s = 0; s < CODES; s = s + 1) begin : g_all
+    for (s = 0; s < CODES; s = s + 1) begin : g_layout
       if (s < SHAPES) begin : g_used
-        localparam [LEAVES-1:0] EMPTY = empty_mask(DEPTH_MIN + s);
-        assign all_by_shape[s] = &(evaluated | EMPTY);
+        assign heap_by_shape[s*LEAVES+:(1<<top_of(s))] = {(1 << top_of(s)) {1'b1}};
+
+        for (l = 0; l < depth_of(s); l = l + 1) begin : g_depth
+          for (t = 0; t < (1 << top_of(s)); t = t + 1) begin : g_slice
+            assign heap_by_shape[s*LEAVES+(1<<(top_of(
+                s
+            )+l))+t*(1<<l)+:(1<<l)] = evaluated[(t<<depth_of(
+                s
+            ))+(1<<l)+:(1<<l)];
+          end
+        end
+
+        assign all_by_shape[s] = &(evaluated | EMPTY[s*LEAVES+:LEAVES]);
       end else begin : g_unused
+        assign heap_by_shape[s*LEAVES+:LEAVES] = {LEAVES{1'b1}};
         assign all_by_shape[s] = 1'b0;
       end
     end
   endgenerate
+
+  // heap position 0 holds no node
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [LEAVES-1:0] heap_eval;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    case (shape)
+      2'd0:    heap_eval = heap_by_shape[0*LEAVES+:LEAVES];
+      2'd1:    heap_eval = heap_by_shape[1*LEAVES+:LEAVES];
+      2'd2:    heap_eval = heap_by_shape[2*LEAVES+:LEAVES];
+      default: heap_eval = heap_by_shape[3*LEAVES+:LEAVES];
+    endcase
+  end
 
   assign all_evaluated = all_by_shape[shape];
 
@@ -97,27 +144,29 @@ module ofg_cmp_resolve (
   // ==========================================================================
   // A subtree resolves when its root is evaluated and the child holding its
   // leftmost alive leaf resolves. Leaves resolve trivially. With no alive
-  // leaf the search ends at the rightmost one.
+  // leaf the search ends at the rightmost one. Level l holds 2^l nodes, and
+  // node v of level l is heap node 2^l + v.
   generate
-    for (v = 1; v < 2 * LEAVES; v = v + 1) begin : g_node
+    for (l = 0; l <= POS_W; l = l + 1) begin : g_level
       // the top node's flag has no reader
       /* verilator lint_off UNUSEDSIGNAL */
-      wire             any_alive;
+      wire [      (1<<l)-1:0] any_alive;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire             path_done;
-      wire [POS_W-1:0] leftmost;
+      wire [      (1<<l)-1:0] path_done;
+      wire [(1<<l)*POS_W-1:0] leftmost;
 
-      if (v >= LEAVES) begin : g_leaf
-        localparam integer LEAF = v - LEAVES;
-        assign any_alive = alive[v-LEAVES];
-        assign path_done = 1'b1;
-        assign leftmost  = LEAF[POS_W-1:0];
-      end else begin : g_inner
-        wire go_left = g_node[2*v].any_alive;
-        assign any_alive = go_left | g_node[2*v+1].any_alive;
-        assign path_done = heap_eval[v] &
-            (go_left ? g_node[2*v].path_done : g_node[2*v+1].path_done);
-        assign leftmost = go_left ? g_node[2*v].leftmost : g_node[2*v+1].leftmost;
+      if (l == POS_W) begin : g_leaves
+        assign any_alive = alive;
+        assign path_done = {LEAVES{1'b1}};
+        assign leftmost  = LEAF_NUMBERS;
+      end else begin : g_nodes
+        for (v = 0; v < (1 << l); v = v + 1) begin : g_node
+          assign any_alive[v] = g_level[l+1].any_alive[2*v] | g_level[l+1].any_alive[2*v+1];
+          assign path_done[v] = heap_eval[(1<<l)+v] & (g_level[l+1].any_alive[2*v] ?
+              g_level[l+1].path_done[2*v] : g_level[l+1].path_done[2*v+1]);
+          assign leftmost[v*POS_W+:POS_W] = g_level[l+1].any_alive[2*v] ?
+              g_level[l+1].leftmost[2*v*POS_W+:POS_W] : g_level[l+1].leftmost[(2*v+1)*POS_W+:POS_W];
+        end
       end
     end
   endgenerate
@@ -126,32 +175,51 @@ module ofg_cmp_resolve (
   // Tree roots of the active shape
   // ==========================================================================
   // Leaf memory is tree bit 0, or the leaf's top bit for a single tree.
+  wire [      CODES*TREES-1:0] done_by_shape;
+  wire [      CODES*TREES-1:0] mem_by_shape;
+  wire [CODES*TREES*POS_W-1:0] leaf_by_shape;
+
   generate
-    for (t = 0; t < TREES; t = t + 1) begin : g_tree
-      wire [      CODES-1:0] done_by_shape;
-      wire [      CODES-1:0] mem_by_shape;
-      wire [CODES*POS_W-1:0] leaf_by_shape;
-
-      for (s = 0; s < CODES; s = s + 1) begin : g_shape
-        localparam integer COUNT = TREES >> s;
-
-        if (s >= SHAPES || t >= COUNT) begin : g_none
-          assign done_by_shape[s] = 1'b0;
-          assign mem_by_shape[s] = 1'b0;
-          assign leaf_by_shape[s*POS_W+:POS_W] = {POS_W{1'b0}};
+    for (s = 0; s < CODES; s = s + 1) begin : g_shape
+      for (t = 0; t < TREES; t = t + 1) begin : g_tree
+        if (s >= SHAPES || t >= (TREES >> s)) begin : g_none
+          assign done_by_shape[s*TREES+t] = 1'b0;
+          assign mem_by_shape[s*TREES+t] = 1'b0;
+          assign leaf_by_shape[(s*TREES+t)*POS_W+:POS_W] = {POS_W{1'b0}};
         end else begin : g_root
-          localparam integer ROOT = COUNT + t;
-          localparam integer SEL = (DEPTH_MIN + s < POS_W) ? DEPTH_MIN + s : POS_W - 1;
-          assign done_by_shape[s] = g_node[ROOT].path_done;
-          assign mem_by_shape[s] = g_node[ROOT].leftmost[SEL];
-          assign leaf_by_shape[s*POS_W+:POS_W] = g_node[ROOT].leftmost;
+          assign done_by_shape[s*TREES+t] = g_level[top_of(s)].path_done[t];
+          assign mem_by_shape[s*TREES+t] = g_level[top_of(s)].leftmost[t*POS_W+mem_bit_of(s)];
+          assign leaf_by_shape[(s*TREES+t)*POS_W+:POS_W] = g_level[top_of(
+              s
+          )].leftmost[t*POS_W+:POS_W];
         end
       end
-
-      assign resolved[t] = done_by_shape[shape];
-      assign exit_mem[t] = mem_by_shape[shape];
-      assign exit_leaf[t*POS_W+:POS_W] = leaf_by_shape[shape*POS_W+:POS_W];
     end
   endgenerate
+
+  always @(*) begin
+    case (shape)
+      2'd0: begin
+        resolved  = done_by_shape[0*TREES+:TREES];
+        exit_mem  = mem_by_shape[0*TREES+:TREES];
+        exit_leaf = leaf_by_shape[0*TREES*POS_W+:TREES*POS_W];
+      end
+      2'd1: begin
+        resolved  = done_by_shape[1*TREES+:TREES];
+        exit_mem  = mem_by_shape[1*TREES+:TREES];
+        exit_leaf = leaf_by_shape[1*TREES*POS_W+:TREES*POS_W];
+      end
+      2'd2: begin
+        resolved  = done_by_shape[2*TREES+:TREES];
+        exit_mem  = mem_by_shape[2*TREES+:TREES];
+        exit_leaf = leaf_by_shape[2*TREES*POS_W+:TREES*POS_W];
+      end
+      default: begin
+        resolved  = done_by_shape[3*TREES+:TREES];
+        exit_mem  = mem_by_shape[3*TREES+:TREES];
+        exit_leaf = leaf_by_shape[3*TREES*POS_W+:TREES*POS_W];
+      end
+    endcase
+  end
 
 endmodule

@@ -4,6 +4,7 @@
 # ============================================================================
 
 import random
+from collections import Counter, deque
 
 import cocotb
 from cocotb.clock import Clock
@@ -38,40 +39,41 @@ class Bench:
         self.cycle = 0
         self.banks = {}
         self.sched = ExitSchedule()
-        self.queues = {lb: [] for lb in range(LANE_BANKS)}
+        self.queues = [deque() for _ in range(LANE_BANKS)]
+        self.queued = Counter()  # ctx -> rows waiting in the queues
         self.issued = {}  # cycle -> set of contexts with rows issued
         self.node_cycle = {}  # ctx -> {(group, tree, heap): cycle}
         self.ctx_bank = {}
         self.ctx_values = {}
         self.ctx_live = set()
         self.exits_seen = {}
-        self.beats = []
+        self.beats = deque()
         self.shapes = None
+        self.driven = {}  # input -> value last written
+        self.handles = {}
+
+    def drive(self, name, value):
+        """Write an input only when its value changes."""
+        if self.driven.get(name) != value:
+            if name not in self.handles:
+                self.handles[name] = getattr(self.dut, name)
+            self.handles[name].value = value
+            self.driven[name] = value
 
     async def reset(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 2560, unit="ps").start())
-        dut.rst_n.value = 0
-        dut.mdl_cfg_shape.value = 0
-        dut.fsb_cmp_row_valid.value = 0
-        dut.fsb_cmp_row_ctx.value = 0
-        dut.fsb_cmp_row_bank.value = 0
-        dut.fsb_cmp_row_addr.value = 0
-        dut.fsb_cmp_row_value.value = 0
-        dut.fsb_ctx_alloc_valid.value = 0
-        dut.fsb_ctx_alloc_ctx.value = 0
-        dut.fsb_ctx_alloc_bank.value = 0
-        dut.fsb_ctx_alloc_live.value = 0
-        dut.mdl_pw_valid.value = 0
-        dut.mdl_pw_table.value = 0
-        dut.mdl_pw_bank.value = 0
-        dut.mdl_pw_addr.value = 0
-        dut.mdl_pw_data.value = 0
+        for name in ["rst_n", "mdl_cfg_shape", "fsb_cmp_row_valid", "fsb_cmp_row_ctx",
+                     "fsb_cmp_row_bank", "fsb_cmp_row_addr", "fsb_cmp_row_value",
+                     "fsb_ctx_alloc_valid", "fsb_ctx_alloc_ctx", "fsb_ctx_alloc_bank",
+                     "fsb_ctx_alloc_live", "mdl_pw_valid", "mdl_pw_table", "mdl_pw_bank",
+                     "mdl_pw_addr", "mdl_pw_data"]:
+            self.drive(name, 0)
         for _ in range(4):
             await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
         assert int(dut.cmp_pw_ready.value) == 0, "pw ready during reset"
-        dut.rst_n.value = 1
+        self.drive("rst_n", 1)
         await RisingEdge(dut.clk)
 
     # ------------------------------------------------------------------------
@@ -86,7 +88,7 @@ class Bench:
         self.shapes = shapes
 
     def node_beats(self, bank, ensemble, full=False):
-        beats = []
+        beats = deque()
         for lb in range(LANE_BANKS):
             count = ROWS if full else len(ensemble.rows[lb])
             for row in range(count):
@@ -120,6 +122,7 @@ class Bench:
         for lb in range(LANE_BANKS):
             for row in ens.directory.get((feat, lb), []):
                 self.queues[lb].append((ctx, self.ctx_bank[ctx], row, value))
+                self.queued[ctx] += 1
 
     def alloc_model(self, ctx, bank, msg):
         self.sched.alloc(ctx)
@@ -139,7 +142,7 @@ class Bench:
         for tree in touched:
             leaf, path = ens.exit_leaf(group, tree, self.ctx_values[ctx])
             cycles = [self.node_cycle[ctx].get((group, tree, h)) for h in path]
-            if None in cycles or (group, tree) in self.sched.ready[ctx]:
+            if None in cycles or (group, tree) in self.sched.known[ctx]:
                 continue
             self.sched.resolvable(ctx, group, tree, max(cycles) + EXIT_DELAY, leaf,
                                   ens.memory(tree, leaf))
@@ -155,26 +158,28 @@ class Bench:
         await FallingEdge(dut.clk)
         cycle = self.cycle
         if self.shapes is not None:
-            dut.mdl_cfg_shape.value = self.shapes
+            self.drive("mdl_cfg_shape", self.shapes)
             self.shapes = None
 
         if alloc is not None:
             ctx, bank, msg = alloc
-            dut.fsb_ctx_alloc_valid.value = 1
-            dut.fsb_ctx_alloc_ctx.value = ctx
-            dut.fsb_ctx_alloc_bank.value = bank
-            dut.fsb_ctx_alloc_live.value = 1
+            self.drive("fsb_ctx_alloc_valid", 1)
+            self.drive("fsb_ctx_alloc_ctx", ctx)
+            self.drive("fsb_ctx_alloc_bank", bank)
+            self.drive("fsb_ctx_alloc_live", 1)
         else:
-            dut.fsb_ctx_alloc_valid.value = 0
+            self.drive("fsb_ctx_alloc_valid", 0)
 
         for ctx, feat in lands:
             self.land(ctx, feat)
 
+        # row fields of idle lane banks are left as they were
         valid = ctxs = banks = addrs = values = 0
         issued_ctx = set()
-        for lb in range(LANE_BANKS):
-            if self.queues[lb]:
-                ctx, bank, row, value = self.queues[lb].pop(0)
+        for lb, queue in enumerate(self.queues):
+            if queue:
+                ctx, bank, row, value = queue.popleft()
+                self.queued[ctx] -= 1
                 valid |= 1 << lb
                 ctxs |= ctx << (3 * lb)
                 banks |= bank << lb
@@ -183,24 +188,26 @@ class Bench:
                 self.note_issue(lb, ctx, row, cycle)
                 issued_ctx.add(ctx)
         self.issued[cycle] = issued_ctx
-        dut.fsb_cmp_row_valid.value = valid
-        dut.fsb_cmp_row_ctx.value = ctxs
-        dut.fsb_cmp_row_bank.value = banks
-        dut.fsb_cmp_row_addr.value = addrs
-        dut.fsb_cmp_row_value.value = values
+        self.issued.pop(cycle - 3, None)
+        self.drive("fsb_cmp_row_valid", valid)
+        if valid:
+            self.drive("fsb_cmp_row_ctx", ctxs)
+            self.drive("fsb_cmp_row_bank", banks)
+            self.drive("fsb_cmp_row_addr", addrs)
+            self.drive("fsb_cmp_row_value", values)
 
         beat = self.beats[0] if self.beats else None
         if beat is not None:
             bank, addr, data = beat
-            dut.mdl_pw_valid.value = 1
-            dut.mdl_pw_table.value = TBL_NODE
-            dut.mdl_pw_bank.value = bank
-            dut.mdl_pw_addr.value = addr
-            dut.mdl_pw_data.value = data
+            self.drive("mdl_pw_valid", 1)
+            self.drive("mdl_pw_table", TBL_NODE)
+            self.drive("mdl_pw_bank", bank)
+            self.drive("mdl_pw_addr", addr)
+            self.drive("mdl_pw_data", data)
         else:
-            dut.mdl_pw_valid.value = 0
+            self.drive("mdl_pw_valid", 0)
             # a beat of another table must not disturb the node memories
-            dut.mdl_pw_table.value = TBL_LEAF
+            self.drive("mdl_pw_table", TBL_LEAF)
 
         if alloc is not None:
             self.alloc_model(alloc[0], alloc[1], alloc[2])
@@ -208,47 +215,49 @@ class Bench:
         await ReadOnly()
 
         # loader handshake
-        ready = int(dut.cmp_pw_ready.value)
         if beat is not None:
+            ready = int(dut.cmp_pw_ready.value)
             lb = (beat[1] >> 6) & 63
             expect = 0 if (beat[1] & 1) and (valid >> lb) & 1 else 1
             assert ready == expect, f"cycle {cycle}: pw ready {ready}, expected {expect}"
             if ready:
-                self.beats.pop(0)
+                self.beats.popleft()
 
         # exits
         order, exits = self.sched.step(cycle)
         slot_valid = int(dut.cmp_acc_slot_valid.value)
-        slot_ctx = int(dut.cmp_acc_slot_ctx.value)
-        exit_valid = int(dut.cmp_acc_exit_valid.value)
-        exit_slot = int(dut.cmp_acc_exit_slot.value)
-        exit_leaf = int(dut.cmp_acc_exit_leaf.value)
         expect_slot_valid = (1 if len(order) > 0 else 0) | (2 if len(order) > 1 else 0)
         assert slot_valid == expect_slot_valid, \
             f"cycle {cycle}: slot valid {slot_valid:02b}, expected {expect_slot_valid:02b}"
-        for s, ctx in enumerate(order):
-            got = field(slot_ctx, s, 3)
-            assert got == ctx, f"cycle {cycle}: slot {s} ctx {got}, expected {ctx}"
-        for port in range(2 * GROUPS):
-            got_valid = (exit_valid >> port) & 1
-            if port in exits:
-                slot, leaf = exits[port]
-                assert got_valid, f"cycle {cycle}: port {port} missing exit {exits[port]}"
+        if order:
+            slot_ctx = int(dut.cmp_acc_slot_ctx.value)
+            for s, ctx in enumerate(order):
+                got = field(slot_ctx, s, 3)
+                assert got == ctx, f"cycle {cycle}: slot {s} ctx {got}, expected {ctx}"
+        exit_valid = int(dut.cmp_acc_exit_valid.value)
+        expect_valid = sum(1 << port for port in exits)
+        if exit_valid != expect_valid:
+            for port in range(2 * GROUPS):
+                got_valid = (exit_valid >> port) & 1
+                assert got_valid or port not in exits, \
+                    f"cycle {cycle}: port {port} missing exit {exits.get(port)}"
+                assert not got_valid or port in exits, \
+                    f"cycle {cycle}: port {port} unexpected exit"
+        if exits:
+            exit_slot = int(dut.cmp_acc_exit_slot.value)
+            exit_leaf = int(dut.cmp_acc_exit_leaf.value)
+            for port, (slot, leaf) in exits.items():
                 got = ((exit_slot >> port) & 1, field(exit_leaf, port, POS_W))
                 assert got == (slot, leaf), \
                     f"cycle {cycle}: port {port} exit {got}, expected {(slot, leaf)}"
                 self.exits_seen[order[slot]].add((port // 2, leaf))
-            else:
-                assert not got_valid, f"cycle {cycle}: port {port} unexpected exit"
 
         # busy
         busy = int(dut.cmp_fsb_busy.value)
+        recent = self.issued.get(cycle - 1, set()) | self.issued.get(cycle - 2, set())
         for ctx in range(CTX):
-            expect = ctx in self.issued.get(cycle - 1, ()) or \
-                ctx in self.issued.get(cycle - 2, ()) or ctx in order or \
-                (ctx in self.sched.ready and any(
-                    v[0] <= cycle and k not in self.sched.exited[ctx]
-                    for k, v in self.sched.ready[ctx].items()))
+            expect = ctx in recent or ctx in order or \
+                (ctx in self.sched.count and self.sched.pending(ctx, cycle) > 0)
             assert ((busy >> ctx) & 1) == int(expect), \
                 f"cycle {cycle}: ctx {ctx} busy {(busy >> ctx) & 1}, expected {int(expect)}"
         self.cycle += 1
@@ -261,7 +270,7 @@ class Bench:
             return True
         if not self.sched.done(ctx, self.total_trees(ctx)):
             return False
-        if any(e[0] == ctx for q in self.queues.values() for e in q):
+        if self.queued[ctx]:
             return False
         recent = self.issued.get(self.cycle - 1, set()) | self.issued.get(self.cycle - 2, set())
         return ctx not in recent

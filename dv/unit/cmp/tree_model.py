@@ -3,7 +3,7 @@
 # Ensembles, node placement and exit schedule for the cmp testbench
 # ============================================================================
 
-import random
+import heapq
 
 GROUPS = 16
 LANE_BANKS_PER_GROUP = 4
@@ -13,6 +13,7 @@ POS_W = 7
 DEPTH_MIN = 4
 FEATURES = 64
 EXIT_DELAY = 3  # row issue cycle to first cycle on the exit ports
+PORTS = [(group, mem) for group in range(GROUPS) for mem in range(2)]
 
 
 def depth_of(shape):
@@ -110,38 +111,47 @@ class ExitSchedule:
 
     def __init__(self):
         self.age = []  # contexts, oldest first
-        self.ready = {}  # ctx -> {(group, tree): (cycle, leaf, mem)}
-        self.exited = {}
+        self.known = {}  # ctx -> {(group, tree)} with a resolution cycle
+        self.future = {}  # ctx -> heap of (cycle, group, tree, leaf, mem)
+        self.waiting = {}  # ctx -> {(group, mem): heap of (tree, leaf)}
+        self.count = {}  # ctx -> exits resolved and not yet sent
+        self.exited = {}  # ctx -> {(group, tree)} sent
 
     def alloc(self, ctx):
         if ctx in self.age:
             self.age.remove(ctx)
         self.age.append(ctx)
-        self.ready[ctx] = {}
+        self.known[ctx] = set()
+        self.future[ctx] = []
+        self.waiting[ctx] = {}
+        self.count[ctx] = 0
         self.exited[ctx] = set()
 
     def resolvable(self, ctx, group, tree, cycle, leaf, mem):
-        self.ready[ctx][(group, tree)] = (cycle, leaf, mem)
+        self.known[ctx].add((group, tree))
+        heapq.heappush(self.future[ctx], (cycle, group, tree, leaf, mem))
+
+    def pending(self, ctx, cycle):
+        """Exits of ctx resolved by this cycle and not yet sent."""
+        future = self.future[ctx]
+        while future and future[0][0] <= cycle:
+            _, group, tree, leaf, mem = heapq.heappop(future)
+            heapq.heappush(self.waiting[ctx].setdefault((group, mem), []), (tree, leaf))
+            self.count[ctx] += 1
+        return self.count[ctx]
 
     def step(self, cycle):
-        pending = {}
-        for ctx in self.age:
-            items = {k: v for k, v in self.ready[ctx].items()
-                     if v[0] <= cycle and k not in self.exited[ctx]}
-            if items:
-                pending[ctx] = items
-        order = [c for c in self.age if c in pending][:2]
+        order = [c for c in self.age if self.pending(c, cycle)][:2]
         exits = {}
-        for g in range(GROUPS):
-            for mem in range(2):
-                for slot, ctx in enumerate(order):
-                    cands = sorted(t for (gg, t), v in pending[ctx].items()
-                                   if gg == g and v[2] == mem)
-                    if cands:
-                        t = cands[0]
-                        exits[2 * g + mem] = (slot, pending[ctx][(g, t)][1])
-                        self.exited[ctx].add((g, t))
-                        break
+        for (group, mem) in PORTS:
+            for slot, ctx in enumerate(order):
+                heap = self.waiting[ctx].get((group, mem))
+                if heap:
+                    tree, leaf = heapq.heappop(heap)
+                    exits[2 * group + mem] = (slot, leaf)
+                    self.exited[ctx].add((group, tree))
+                    self.count[ctx] -= 1
+                    break
         return order, exits
 
     def done(self, ctx, total):
