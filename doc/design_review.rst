@@ -33,7 +33,7 @@ The findings of the architecture review are listed in the table.
      - High
      - The frame status travels as its own event on the in-order retire
        stream, behind the frame's last message (see also 3.1).
-     - Not yet covered
+     - ``top.test_errors::test_bad_fcs_after_trigger`` (passes)
    * - 2
      - Triggers and confirm records shared one FIFO. After a frame with 40
        triggers the next trigger waited behind 40 confirms, and queued
@@ -41,7 +41,7 @@ The findings of the architecture review are listed in the table.
      - High
      - One trigger in the output stage with strict priority, tokens taken at
        the stream handshake, a 64-entry outstanding-trigger table.
-     - Not yet covered
+     - ``top.test_regulators::test_regulator_sweep`` and ``test_regulator_sweep_throttled`` (pass)
    * - 3
      - ``eng_halt`` while a trigger was presented with ``tready`` low could
        not withdraw it, and a confirm could follow a trigger that halt had
@@ -49,14 +49,14 @@ The findings of the architecture review are listed in the table.
      - High
      - A trigger has left once ``tvalid`` is asserted. Halt lets the handshake
        complete and cancels it. Halt wins over a frame end in one cycle.
-     - Not yet covered
+     - ``top.test_halt::test_halt_with_tready_low`` (fails, listed)
    * - 4
      - With 15 unread status words an accepted commit had no status slot at
        its switch, and ``eng_halt`` was refused because the queue was full.
      - High
      - A doorbell needs a credit counting queued, running and unread
        commands. ``eng_halt`` and ``eng_resume`` are never refused.
-     - Not yet covered
+     - ``top.test_commit::test_credit_exhaustion_then_halt`` (passes)
    * - 5
      - One feature landed per cycle. Eight one-byte fields in the last word,
        or six derived features behind a late key, missed the latency targets,
@@ -64,28 +64,28 @@ The findings of the architecture review are listed in the table.
      - High
      - Four landings per cycle and 64 lane banks with their own memory, queue,
        row address and feature bus.
-     - Not yet covered
+     - ``top.test_latency`` last-word and derived cases, ``top.test_throughput::test_line_rate_no_drops`` (derived and throughput cases fail, listed)
    * - 6
      - A tree resolved only when all its nodes were evaluated, so a late
        feature off the decided path delayed every decision.
      - High
      - Resolution when every node whose left subtree holds the leftmost alive
        leaf has been evaluated, with an evaluated vector per group.
-     - Not yet covered
+     - ``top.test_eval_resolution`` (fails, listed: decisions wait for message completion)
    * - 7
      - Single-entry buckets without relocation failed about 245 of 4,096
        inserts.
      - High
      - Two ways of 1,024 buckets of four entries, insert into the emptier
        bucket, eight compares per lookup.
-     - Not yet covered
+     - ``ist.test_ist::test_map_4096_keys`` and ``test_map_full_and_unmap`` (pass)
    * - 8
      - Up to 32 exits per cycle made the bound update a 33-operand sum in one
        cycle, and exits of several contexts could meet.
      - Medium
      - Group deltas added in the leaf read cycle, then a two-cycle carry-save
        pipeline serving two contexts per cycle.
-     - Not yet covered
+     - ``make synth`` of ofg_acc at 2.56 ns (+943 ps) and ``top.test_eval_scores`` for all shapes (pass)
    * - 9
      - The message interval was given as 4.24 cycles. A 34-byte message takes
        4.25 cycles back to back and 4.58 on average over a 1,500-byte
@@ -93,14 +93,14 @@ The findings of the architecture review are listed in the table.
      - Medium
      - Figures corrected. The evaluator still finishes a message every 4
        cycles.
-     - Not yet covered
+     - ``top.test_throughput::test_line_rate_no_drops`` (fails, listed)
    * - 10
      - After one stall at line rate the payload FIFO stayed non-empty for the
        rest of the datagram and added its full latency to every later
        feature.
      - Medium
      - The FIFO adds at most one cycle when it is not empty.
-     - Not yet covered
+     - rx scratch test of a one-cycle stall only; no top-level test yet, not yet covered
 
 3. Second reading
 =================
@@ -123,7 +123,7 @@ The cases of the second reading are listed in the table.
      - High
      - The frame status is an in-order event of its own, delivered after
        every message allocated before it has retired.
-     - Not yet covered
+     - ``top.test_msg_long_tail::test_fcs_after_last_decision`` (fails, listed: the trigger waits for the message end)
    * - 3.2
      - An image that lacks one node record passes the checks. A message whose
        path needs that node never resolves, all contexts fill, and only reset
@@ -131,14 +131,14 @@ The cases of the second reading are listed in the table.
      - High
      - The loader refuses an image unless every node position of the shape is
        present exactly once in rows that the directory covers.
-     - Not yet covered
+     - ``top.test_mdl_load::test_load_missing_node`` (passes)
    * - 3.3
      - With early decision, a message could trigger and then be aborted,
        giving it two decisions.
      - High
      - Early decision is not built in this build, so every decision is taken
        on the full score after the message has ended or aborted.
-     - Not yet covered
+     - ``top.test_msg_framing::test_lengths_and_boundaries`` (passes)
    * - 3.4
      - Legal profiles exist that need more than four rows per lane bank or
        more than 16 landings per message, so line rate cannot be held for
@@ -147,17 +147,17 @@ The cases of the second reading are listed in the table.
      - No fix in this build. The throughput target is stated and tested for
        128 trees of depth 4 with 16 landed features, and the limit is listed
        as a known issue.
-     - Not yet covered
+     - Known issue, not yet covered by a test of the worst legal profile
    * - 3.5
      - Lowering σ while a trigger waits for ``tready`` underflowed the token
        count and reopened the group.
      - High
      - The token count is floored at zero when a token is taken.
-     - Not yet covered
+     - ``top.test_regulators::test_sigma_lowered_below_tokens`` and ``test_sigma_closed_while_presented`` (pass)
    * - 3.6
      - An armed commit whose target is never reached blocked every later
        model command.
      - High
      - A later ``mdl_commit`` replaces the armed one, which answers
        SUPERSEDED. ``mdl_load`` is refused while a commit is armed.
-     - Not yet covered
+     - ``top.test_mdl_commit::test_armed_commit_superseded`` (passes)

@@ -76,6 +76,8 @@ def main():
     parser.add_argument("unit")
     parser.add_argument("--test", required=True)
     parser.add_argument("--count", type=int, default=3)
+    parser.add_argument("--prune", action="store_true",
+                        help="drop rows whose line is gone before drawing")
     parser.add_argument("--seed", default="ofg")
     args = parser.parse_args()
 
@@ -83,6 +85,15 @@ def main():
     if TABLE.exists():
         with open(TABLE) as handle:
             rows = list(csv.DictReader(handle, delimiter="\t"))
+    if args.prune:
+        kept = []
+        for row in rows:
+            text = (ROOT / row["file"]).read_text().splitlines()
+            if any(line.strip() == row["old"] for line in text):
+                kept.append(row)
+            else:
+                print(f"{row['id']} leaves the table, its line is gone")
+        rows = kept
     taken = {(row["file"], row["old"]) for row in rows}
 
     pool = shuffled(candidates(args.unit), f"{args.seed}-{args.unit}")
@@ -98,7 +109,7 @@ def main():
                 picks.append((path, number, text, "control" if CONTROL.search(text) else "data"))
                 break
 
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for path, number, text, kind in picks:
         rows.append(dict(id=f"M{next_id:02d}", unit=args.unit, file=str(path), line=number, kind=kind,
                          old=text.strip(), new=mutate(text).strip(), test=args.test,
