@@ -58,16 +58,58 @@ run in CI.
 
 ## Measured results
 
-Figures are filled in from the runs named in each row.
+The figures below were measured by the runs named in each row, on Verilator
+5.052 with the bound checkers on. Latency is counted from the XGMII cycle that
+carries the last byte of the last feature the decision needed to the cycle in
+which the trigger's `tvalid` rises.
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
-| Latency, up to 32 trees | 16 cycles | not yet measured | `make test` (top.test_latency) |
-| Latency, 64 or 128 trees | 20 cycles | not yet measured | `make test` (top.test_latency) |
-| Throughput, 32-byte messages | line rate, no drops | not yet measured | `make test` (top.test_throughput) |
-| Scores against the model | bit-exact | not yet measured | `make test` (top.test_eval_scores) |
+| Latency, 16 and 32 trees | 16 cycles | 18 to 52 cycles over 80 random messages per shape, missed | `make test` (top.test_latency) |
+| Latency, 64 and 128 trees | 20 cycles | 19 to 69 cycles over 80 random messages per shape, missed | `make test` (top.test_latency) |
+| Throughput, 32-byte messages | line rate, no drops | wrong scores and drops at line rate, missed | `make test` (top.test_throughput) |
+| Scores against the model | bit-exact | bit-exact for all four shapes at light traffic, wrong at line rate | `make test` (top.test_eval_scores, top.test_smoke) |
+| Synthesis slack, slow corner, 2.56 ns | 0 ps or more | rx +358, msg -338, ist +275, fsb -1,159, acc +943, trg +934, mdl +232, csr +768 ps; cmp not finished | `make synth SYNTH_TOP=<unit>` |
+
+`make pnr` runs the flow unit by unit from `syn/pnr/config.mk` and
+`syn/pnr/constraints.sdc` (`PNR_UNITS`, `OFG_PARAMS` and `NUM_CORES` select
+units, reduced sizes and cores). The layout runs of ofg_trg and ofg_csr had
+not finished routing when these figures were written, so no layout result is
+claimed. The full design has not been synthesized.
 
 ## Known issues
 
-- Early decision, the canary, the decision log (`ofg_log`) and the
-  interrupt causes beyond the status FIFO are not built.
+Failing tests stay in the suite and are listed with their reasons in
+`dv/known_issues.txt`. The main open points are these.
+
+- Decisions are taken when a message completes, after every template entry has
+  landed and the message's last byte has arrived, instead of when every tree
+  has resolved. The latency targets are missed for every shape, and a trigger
+  whose frame has a long tail after its last needed field leaves only near the
+  frame end.
+- Scores are wrong under line-rate traffic (top.test_throughput and
+  top.test_mdl_load::test_load_under_line_rate), and datagrams are dropped by
+  admission at line rate. The cause has not been found. This is known data
+  corruption, so the block is not releasable.
+- Wrong scores also appear after bank switches under traffic, with a type
+  byte at a non-zero offset next to a message too short for its type byte, and
+  once among frames with header errors.
+- Resolution and the slot-state read each take one cycle more than the plan's
+  latency table, to meet 2.56 ns.
+- The three-word field window of ofg_msg cannot reach a field that ends more
+  than two words before its message's type byte. The loader cannot check this
+  because the type offset is a register.
+- Synthesis misses 2.56 ns in ofg_msg (`msg_rx_ready`, -338 ps) and ofg_fsb
+  (directory read enable fan-out, -1,159 ps before layout buffering).
+- Greedy two-way insertion into four-entry buckets fails one of 4,096 random
+  keys on some seeds (2 of 9 seeds tried by the model). The test uses a seed
+  that maps every key.
+- Legal profiles that need more than four rows per lane bank or more than 16
+  landings per message run below line rate.
+- Early decision, the canary, the decision
+  log (`ofg_log`), the interrupt causes beyond the status FIFO, coverage and
+  formal proofs are not built or not run.
+- CI takes about 40 minutes, not ten: the full-design elaboration in Yosys
+  takes about 13 minutes and the top-level suite about 20.
+- Mutants run for ofg_ist, ofg_acc and ofg_cmp, whose own tests pass. The
+  mutants of the other units wait for their top-level tests to pass.
