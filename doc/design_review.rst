@@ -49,7 +49,7 @@ The findings of the architecture review are listed in the table.
      - High
      - A trigger has left once ``tvalid`` is asserted. Halt lets the handshake
        complete and cancels it. Halt wins over a frame end in one cycle.
-     - ``top.test_halt::test_halt_with_tready_low`` (fails, listed)
+     - ``top.test_halt::test_halt_with_tready_low`` (passes)
    * - 4
      - With 15 unread status words an accepted commit had no status slot at
        its switch, and ``eng_halt`` was refused because the queue was full.

@@ -492,9 +492,10 @@ gets exactly one confirm or cancel.
 ``eng_halt`` acts at its doorbell write. From the next cycle no decision is
 admitted. A trigger already presented on the stream completes its handshake
 and then gets a cancel. Every trigger that has left without its confirm or
-cancel gets a cancel, and nothing more is sent for it. A trigger whose confirm
-is already queued keeps its confirm. Tokens are not refunded. ``eng_resume``
-reopens admission.
+cancel gets a cancel, and nothing more is sent for it. A confirm that is
+queued but not yet presented on the stream when the halt acts is replaced by
+a cancel, while a confirm already presented completes its handshake unchanged.
+Tokens are not refunded. ``eng_resume`` reopens admission.
 
 8. Registers
 ============

@@ -72,6 +72,12 @@ module ofg_trg_chk (
   a_halt_resolves :
   assert property (@(posedge clk) disable iff (!rst_n) csr_trg_halt |=> entry_open_q == 64'd0);
 
+  // a record newly presented after a halt cycle is never a confirm
+  a_halt_no_confirm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_trg_halt && !(m_axis_tvalid && !m_axis_tready)
+      |=> !(m_axis_tvalid && m_axis_tdata[127:126] == 2'd2));
+
   // one confirm or cancel per trigger, never ahead of it
   int unsigned triggers_sent;
   int unsigned closes_sent;

@@ -192,7 +192,8 @@ module ofg_trg (
   // ==========================================================================
   // Entries are allocated and freed in order. An entry is open from admission
   // until its frame end or a halt resolves it, and is freed when its confirm
-  // or cancel record completes its handshake.
+  // or cancel record completes its handshake. A halt also turns every confirm
+  // not yet presented into a cancel, wherever it is queued.
   reg [ENTRIES-1:0] entry_open_q;
   reg [ENTRIES-1:0] entry_confirm_q;
   reg [ENTRIES*OFG_FRAME_W-1:0] entry_frame_q;
@@ -213,15 +214,17 @@ module ofg_trg (
   assign resolve = csr_trg_halt ? entry_open_q :
                    beat_frame_end ? (entry_open_q & entry_match) : {ENTRIES{1'b0}};
 
-  wire confirm = !csr_trg_halt & acc_trg_ok;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_open_q    <= {ENTRIES{1'b0}};
       entry_confirm_q <= {ENTRIES{1'b0}};
     end else begin
       entry_open_q <= (entry_open_q & ~resolve) | ({{(ENTRIES - 1) {1'b0}}, admit} << alloc_index);
-      entry_confirm_q <= (entry_confirm_q & ~resolve) | (resolve & {ENTRIES{confirm}});
+      if (csr_trg_halt) begin
+        entry_confirm_q <= {ENTRIES{1'b0}};
+      end else begin
+        entry_confirm_q <= (entry_confirm_q & ~resolve) | (resolve & {ENTRIES{acc_trg_ok}});
+      end
     end
   end
 
@@ -310,10 +313,17 @@ module ofg_trg (
         default: begin
         end
       endcase
+
+      // cancel everything queued behind the halt
+      if (csr_trg_halt) begin
+        rd_confirm_q       <= 1'b0;
+        pf_head_q[ENTRY_W] <= 1'b0;
+        pf_tail_q[ENTRY_W] <= 1'b0;
+      end
     end
   end
 
-  wire close_confirm = pf_head_q[ENTRY_W];
+  wire close_confirm = pf_head_q[ENTRY_W] & !csr_trg_halt;
   wire [1:0] close_side = pf_head_q[ENTRY_W-1-:2];
   wire [OFG_SLOT_W-1:0] close_slot = pf_head_q[ENTRY_W-3-:OFG_SLOT_W];
   wire [OFG_SEQ_W-1:0] close_seq = pf_head_q[OFG_SEQ_W+OFG_EPOCH_W+OFG_STAMP_W-1-:OFG_SEQ_W];
