@@ -73,9 +73,12 @@ which the trigger's `tvalid` rises.
 
 `make pnr` runs the flow unit by unit from `syn/pnr/config.mk` and
 `syn/pnr/constraints.sdc` (`PNR_UNITS`, `OFG_PARAMS` and `NUM_CORES` select
-units, reduced sizes and cores). The layout runs of ofg_trg and ofg_csr had
-not finished routing when these figures were written, so no layout result is
-claimed. The full design has not been synthesized.
+units, reduced sizes and cores). Two layout runs were started: ofg_trg on two
+cores was killed by signal 9 in detailed routing after 2 h 15 min at about
+11 GB, and ofg_csr on one core was stopped in detailed routing to free the
+machine. No layout result is claimed. Before routing, ofg_trg reached
++481 ps setup and +18 ps hold after global routing. The full design has not
+been synthesized.
 
 ## Known issues
 
