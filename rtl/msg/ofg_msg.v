@@ -670,7 +670,7 @@ module ofg_msg (
       msg_csr_event[EV_UNKNOWN]  <= fire && rec_unknown;
       msg_csr_event[EV_ABORT]    <= end_valid && end_flags[OFG_FLAG_ABORT];
       msg_csr_event[EV_NO_MODEL] <= fire && !mdl_msg_bank_valid;
-      msg_csr_event[EV_ZERO]     <= ev_zero && take_data;
+      msg_csr_event[EV_ZERO]     <= ev_zero;
       msg_csr_event[EV_DATAGRAM] <= take_start;
       msg_csr_event[EV_SPILL]    <= ev_spill;
       msg_csr_event[EV_STALL]    <= is_data && ready_q && !take_data;

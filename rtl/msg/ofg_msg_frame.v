@@ -137,7 +137,8 @@ module ofg_msg_frame (
   // Feed header sequence
   // ==========================================================================
   wire    [    POS_W-1:0] seq_first = {9'd0, cfg_seq_off};
-  wire    [    POS_W-1:0] seq_stop = seq_first + {13'd0, cfg_seq_width == 4'd0, cfg_seq_width[2:0]};
+  wire    [          3:0] seq_bytes = (cfg_seq_width == 4'd0) ? 4'd8 : cfg_seq_width;
+  wire    [    POS_W-1:0] seq_stop = seq_first + {13'd0, seq_bytes};
   wire    [    POS_W-1:0] hdr_len = {9'd0, cfg_hdr_len};
   reg     [OFG_SEQ_W-1:0] seq_acc;
   reg     [    POS_W-1:0] lane_pos;
