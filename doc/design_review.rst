@@ -64,7 +64,7 @@ The findings of the architecture review are listed in the table.
      - High
      - Four landings per cycle and 64 lane banks with their own memory, queue,
        row address and feature bus.
-     - ``top.test_latency`` last-word and derived cases, ``top.test_throughput::test_line_rate_no_drops`` (derived and throughput cases fail, listed)
+     - ``top.test_latency`` last-word cases (pass) and derived cases, ``top.test_throughput::test_line_rate_no_drops`` (fail, listed: derived features one cycle late, message walk below line rate)
    * - 6
      - A tree resolved only when all its nodes were evaluated, so a late
        feature off the decided path delayed every decision.

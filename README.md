@@ -97,11 +97,14 @@ Failing tests stay in the suite and are listed with their reasons in
   found every landing, row, exit and score of fsb, cmp and acc correct; the
   reported score mismatches follow the drops, because the reference model
   applies the state updates of dropped datagrams.
-- Score or field mismatches are still reported after bank switches under
-  traffic, with a type byte at a non-zero offset next to a message too short
-  for its type byte, and once among frames with header errors. They have not
-  been traced, so they are treated as possible data corruption and the block
-  is not releasable.
+- In a frame cut short, rx forwards the four bytes before `/T/` as payload,
+  because cut-through cannot hold them back, while the reference model treats
+  them as the FCS. A field in them updates the slot state. The specification
+  must settle which bytes of a cut frame are payload.
+- Scores differ from the model after bank switches under traffic
+  (top.test_mdl_commit::test_commits_under_traffic). msg lands the model's
+  feature values there, and the cause has not been traced, so it is treated
+  as possible data corruption and the block is not releasable.
 - Resolution and the slot-state read each take one cycle more than the plan's
   latency table, to meet 2.56 ns.
 - The three-word field window of ofg_msg cannot reach a field that ends more
