@@ -70,6 +70,7 @@ module ofg_acc (
   localparam integer EXITS = 2 * GROUPS;
   localparam integer GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam integer SHAPES = POS_W - DEPTH_MIN + 1;
+  localparam integer CODES = 4;
   localparam integer SLOTS = 2;
   localparam integer DELTA_W = OFG_DIST_W + 1;
   localparam integer TREES = GROUPS << (POS_W - DEPTH_MIN);
@@ -182,15 +183,13 @@ module ofg_acc (
 
   wire                          pw_leaf = mdl_pw_valid & (mdl_pw_table == OFG_TBL_LEAF);
   assign acc_pw_ready = run_q & ~(pw_leaf & (|wb_valid_q));
-  wire pw_take = pw_leaf & run_q & ~(|wb_valid_q);
+  wire               pw_take = pw_leaf & run_q & ~(|wb_valid_q);
 
-  wire [POS_W-2:0] pw_pair = mdl_pw_addr[POS_W-2:0];
+  wire [  POS_W-2:0] pw_pair = mdl_pw_addr[POS_W-2:0];
   wire [GROUP_W-1:0] pw_group = mdl_pw_addr[POS_W-1+:GROUP_W];
-  wire [1:0] pw_shape = mdl_cfg_shape[2*mdl_pw_bank+:2];
+  wire [        1:0] pw_shape = mdl_cfg_shape[2*mdl_pw_bank+:2];
 
   // The two leaves of a beat differ in bit 0 only, so they share a memory.
-  localparam integer CODES = 4;
-
   wire [2*POS_W-1:0] pw_addr;
   wire [  CODES-1:0] pw_mem_by_shape;
   wire               pw_mem = pw_mem_by_shape[pw_shape];

@@ -101,7 +101,7 @@ module ofg_cmp_chk #(
     end else begin
       exited_q <= exited_q | exit_now;
       for (int c = 0; c < CTX; c++) begin
-        exits_q[c] <= exits_q[c] + int'($countones(exit_now[c*GROUPS*TREES+:GROUPS*TREES]));
+        exits_q[c] <= exits_q[c] + $countones(exit_now[c*GROUPS*TREES+:GROUPS*TREES]);
         if (ctx_evaluated[c] && allocated_q[c]) wait_q[c] <= wait_q[c] + 1;
         else wait_q[c] <= 0;
         if (fsb_ctx_alloc_valid && fsb_ctx_alloc_ctx == CTX_W'(c)) begin

@@ -22,8 +22,8 @@ module ofg_cmp_group (
     all_evaluated
 );
 
-  // Kept as one module so the simulator builds its code once for every
-  // instance.
+  // Not inlined, so the simulator keeps the code of each instance in
+  // functions of its own.
   /* verilator no_inline_module */
 
   parameter integer LB_PER_GROUP = 4;

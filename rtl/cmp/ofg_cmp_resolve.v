@@ -13,8 +13,8 @@ module ofg_cmp_resolve (
     all_evaluated
 );
 
-  // Kept as one module so the simulator builds its code once for every
-  // instance.
+  // Not inlined, so the simulator keeps the code of each instance in
+  // functions of its own.
   /* verilator no_inline_module */
 
   parameter integer POS_W = 7;

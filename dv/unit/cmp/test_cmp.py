@@ -42,7 +42,7 @@ class Bench:
         self.queues = [deque() for _ in range(LANE_BANKS)]
         self.queued = Counter()  # ctx -> rows waiting in the queues
         self.issued = {}  # cycle -> set of contexts with rows issued
-        self.node_cycle = {}  # ctx -> {(group, tree, heap): cycle}
+        self.paths = {}  # ctx -> {(group, tree): [exit leaf, path heaps not issued, cycle]}
         self.ctx_bank = {}
         self.ctx_values = {}
         self.ctx_live = set()
@@ -119,33 +119,36 @@ class Bench:
     def land(self, ctx, feat):
         ens = self.banks[self.ctx_bank[ctx]]
         value = self.ctx_values[ctx][feat]
-        for lb in range(LANE_BANKS):
-            for row in ens.directory.get((feat, lb), []):
-                self.queues[lb].append((ctx, self.ctx_bank[ctx], row, value))
-                self.queued[ctx] += 1
+        for lb, row in ens.feature_rows.get(feat, []):
+            self.queues[lb].append((ctx, self.ctx_bank[ctx], row, value))
+            self.queued[ctx] += 1
 
     def alloc_model(self, ctx, bank, msg):
         self.sched.alloc(ctx)
         self.ctx_bank[ctx] = bank
         self.ctx_values[ctx] = msg["values"]
-        self.node_cycle[ctx] = {}
+        self.paths[ctx] = {}
         self.exits_seen[ctx] = set()
         self.ctx_live.add(ctx)
 
     def note_issue(self, lb, ctx, row, cycle):
+        """A tree resolves EXIT_DELAY cycles after the last node on its
+        path issues."""
         ens = self.banks[self.ctx_bank[ctx]]
         group = lb // LANE_BANKS_PER_GROUP
-        touched = set()
+        paths = self.paths[ctx]
         for tree, heap in ens.row_nodes[(lb, row)]:
-            self.node_cycle[ctx][(group, tree, heap)] = cycle
-            touched.add(tree)
-        for tree in touched:
-            leaf, path = ens.exit_leaf(group, tree, self.ctx_values[ctx])
-            cycles = [self.node_cycle[ctx].get((group, tree, h)) for h in path]
-            if None in cycles or (group, tree) in self.sched.known[ctx]:
-                continue
-            self.sched.resolvable(ctx, group, tree, max(cycles) + EXIT_DELAY, leaf,
-                                  ens.memory(tree, leaf))
+            state = paths.get((group, tree))
+            if state is None:
+                leaf, path = ens.exit_leaf(group, tree, self.ctx_values[ctx])
+                state = paths[(group, tree)] = [leaf, set(path), cycle]
+            waiting = state[1]
+            if heap in waiting:
+                waiting.discard(heap)
+                state[2] = max(state[2], cycle)
+                if not waiting:
+                    self.sched.resolvable(ctx, group, tree, state[2] + EXIT_DELAY, state[0],
+                                          ens.memory(tree, state[0]))
 
     def total_trees(self, ctx):
         return GROUPS * trees_per_group(self.banks[self.ctx_bank[ctx]].shape)

@@ -53,6 +53,7 @@ class Ensemble:
         self.rows = {}  # lane bank -> list of rows, row = list of (pos, thr)
         self.directory = {}  # (feature, lane bank) -> [row index]
         self.row_nodes = {}  # (lane bank, row) -> [(tree, heap)]
+        self.feature_rows = {}  # feature -> [(lane bank, row)]
         for g in range(GROUPS):
             by_feature = {}
             for t, nodes in enumerate(self.trees[g]):
@@ -79,6 +80,7 @@ class Ensemble:
                     slots[lane] = rec
                 self.rows[lb].append(slots)
                 self.directory.setdefault((feat, lb), []).append(row)
+                self.feature_rows.setdefault(feat, []).append((lb, row))
                 self.row_nodes[(lb, row)] = [(t, heap) for t, heap, _ in items]
 
     def row_word(self, lb, row):
@@ -111,7 +113,6 @@ class ExitSchedule:
 
     def __init__(self):
         self.age = []  # contexts, oldest first
-        self.known = {}  # ctx -> {(group, tree)} with a resolution cycle
         self.future = {}  # ctx -> heap of (cycle, group, tree, leaf, mem)
         self.waiting = {}  # ctx -> {(group, mem): heap of (tree, leaf)}
         self.count = {}  # ctx -> exits resolved and not yet sent
@@ -121,14 +122,12 @@ class ExitSchedule:
         if ctx in self.age:
             self.age.remove(ctx)
         self.age.append(ctx)
-        self.known[ctx] = set()
         self.future[ctx] = []
         self.waiting[ctx] = {}
         self.count[ctx] = 0
         self.exited[ctx] = set()
 
     def resolvable(self, ctx, group, tree, cycle, leaf, mem):
-        self.known[ctx].add((group, tree))
         heapq.heappush(self.future[ctx], (cycle, group, tree, leaf, mem))
 
     def pending(self, ctx, cycle):
