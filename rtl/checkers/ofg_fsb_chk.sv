@@ -91,7 +91,9 @@ module ofg_fsb_chk #(
   // with random register contents and an undriven reset.
   logic reset_seen = 1'b0;
 
-  always @(negedge rst_n) reset_seen <= 1'b1;
+  // A reset held low from time zero has no falling edge, so a clock edge in
+  // reset also counts.
+  always @(negedge rst_n or posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
   wire off = !rst_n || !reset_seen;
 
