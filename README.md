@@ -120,7 +120,8 @@ Failing tests stay in the suite and are listed with their reasons in
 - Early decision, the canary, the decision
   log (`ofg_log`), the interrupt causes beyond the status FIFO, coverage and
   formal proofs are not built or not run.
-- CI takes about 40 minutes, not ten: the full-design elaboration in Yosys
-  takes about 13 minutes and the top-level suite about 20.
+- CI misses its ten-minute aim. A clean-clone run of `.ci/run` took 13
+  minutes on an 8-core machine with a warm compiler cache, and a cold cache
+  adds the full-design Verilator builds (about 6 minutes each).
 - Mutants run for ofg_ist, ofg_acc and ofg_cmp, whose own tests pass. The
   mutants of the other units wait for their top-level tests to pass.
