@@ -205,3 +205,21 @@ async def first_switch(tb, profile, keys, seq=0x10):
     tb.send(tb.datagram(seq, tb.bodies(profile, list(keys)[:2])))
     await tb.drain(100)
     await tb.check_deferred()
+
+
+# ----------------------------------------------------------------------------
+# Per-frame summary for failure reports
+# ----------------------------------------------------------------------------
+def frame_summary(tb):
+    """One line per frame: messages, candidates, triggers and wrong scores."""
+    lines = []
+    for result in tb.frame_results:
+        candidates = [message for message in result.messages if message.candidate]
+        seen = [tb.board.triggers[message.key] for message in candidates
+                if message.key in tb.board.triggers]
+        wrong = [entry for entry in seen if entry.trigger.score != entry.message.score]
+        first = result.messages[0].seq if result.messages else None
+        lines.append(f"frame {result.frame}: first seq {first if first is None else hex(first)}, "
+                     f"{len(result.messages)} messages, {len(candidates)} candidates, "
+                     f"{len(seen)} triggers, {len(wrong)} wrong scores")
+    return lines

@@ -4,6 +4,7 @@
 # ============================================================================
 
 import copy
+import logging
 
 import cocotb
 from cocotb.triggers import ClockCycles
@@ -21,8 +22,15 @@ PER_DATAGRAM = 12
 
 
 async def race(tb, profile, name, words, edit, seq):
-    """Ring an edit while four datagrams run, then find where it landed."""
+    """Ring an edit while four datagrams run, then find where it landed.
+
+    The live scoreboard still expects the state before the edit, so its
+    complaints inside the window are muted and dropped; the replay judges it.
+    """
     errors_before = len(tb.board.errors)
+    board_log = tb.board.log
+    tb.board.log = logging.getLogger("cocotb.tb.race")
+    tb.board.log.setLevel(logging.CRITICAL)
     log = FrameLog(tb)
     tag = words[0] >> p.OFG_CMD_TAG_LSB & 0xFF
     expected = edit(copy.deepcopy(log.snapshot))
@@ -40,6 +48,7 @@ async def race(tb, profile, name, words, edit, seq):
 
     cuts, total, first_errors = log.consistent_cuts(edit)
     del tb.board.errors[errors_before:]
+    tb.board.log = board_log
     tb.log.info("%s: status %#04x, consistent before message %s of %d", name, status.code,
                 cuts, total)
     assert status.code == expected, f"{name}: status {status.code:#04x}, expected {expected:#04x}"

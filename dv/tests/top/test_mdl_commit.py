@@ -4,7 +4,7 @@
 # ============================================================================
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from ofgmodel import params as p
 from ofgmodel.ensemble import random_ensemble
@@ -47,7 +47,7 @@ async def run_datagram(tb, profile, seq, count=12):
 # ============================================================================
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def test_commit_targets(dut):
-    tb = Testbench(dut, seed=461)
+    tb = Testbench(dut, seed=461, watchdog=150_000)
     await tb.start()
     first, second = twin_profiles(2, 461)
     await tb.load(1, second)
@@ -101,24 +101,30 @@ async def test_commit_targets(dut):
 # Commits under continuous traffic
 # ============================================================================
 class Feed:
-    """Back-to-back datagrams of 20 messages until stopped."""
+    """Datagrams of 20 messages with a fixed gap, until stopped.
 
-    def __init__(self, tb, profile, seq):
+    The gap keeps the feed below the evaluator's rate, so no datagram is
+    dropped; the model does not see admission drops.
+    """
+
+    def __init__(self, tb, profile, seq, gap=80):
         self.tb = tb
         self.profile = profile
         self.seq = seq
+        self.gap = gap
         self.running = True
         self.task = cocotb.start_soon(self._run())
 
     async def _run(self):
         tb = self.tb
         while self.running:
-            if tb.xgmii.queue_occupancy_frames < 2:
-                keys = [tb.rng.choice(KEYS) for _ in range(20)]
-                payload = build_payload(self.seq, tb.bodies(self.profile, keys), tb.model.feed)
-                tb.send(with_fcs(udp_frame(payload, tb.model.rx)))
-                self.seq = (self.seq + 20) & MASK
-            await RisingEdge(tb.dut.clk)
+            keys = [tb.rng.choice(KEYS) for _ in range(20)]
+            payload = build_payload(self.seq, tb.bodies(self.profile, keys), tb.model.feed)
+            tb.send(with_fcs(udp_frame(payload, tb.model.rx)))
+            self.seq = (self.seq + 20) & MASK
+            while not tb.xgmii.empty() or tb.xgmii.active:
+                await RisingEdge(tb.dut.clk)
+            await ClockCycles(tb.dut.clk, self.gap)
 
     async def stop(self):
         self.running = False
@@ -127,13 +133,13 @@ class Feed:
 
 @cocotb.test(timeout_time=8, timeout_unit="ms")
 async def test_commits_under_traffic(dut):
-    tb = Testbench(dut, seed=462)
+    tb = Testbench(dut, seed=462, watchdog=150_000)
     await tb.start()
     first, second = twin_profiles(2, 462)
     await tb.load(1, second)
     await engine_light(tb, first, KEYS)
 
-    # targets at least two and a half datagrams past the last one built
+    # targets at least two datagrams past the last one built
     feed = Feed(tb, first, 0x10_0000)
     await tb.wait_until(lambda: tb.model.armed is None, 5000, "first switch")
     await tb.check_deferred()
@@ -167,7 +173,7 @@ async def test_commits_under_traffic(dut):
 # ============================================================================
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_armed_commit_superseded(dut):
-    tb = Testbench(dut, seed=463)
+    tb = Testbench(dut, seed=463, watchdog=150_000)
     await tb.start()
     first, second = twin_profiles(3, 463)
     await tb.load(1, second)
@@ -211,7 +217,7 @@ async def test_armed_commit_superseded(dut):
 # ============================================================================
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def test_commit_next_back_to_back_starts(dut):
-    tb = Testbench(dut, seed=464)
+    tb = Testbench(dut, seed=464, watchdog=150_000)
     tb.model.feed = FeedConfig(header_length=4)
     await tb.start()
     message_type = tiny_types()

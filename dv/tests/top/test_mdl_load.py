@@ -18,9 +18,10 @@ from ofgmodel.profile import MessageType
 from ofgmodel.profiles import all_buy_profile, throughput_profile
 from ofgtb import Testbench
 from tbx_host import (DECERR, SLVERR, ErrorWindow, bank_flags, counter_delta, engine_light,
-                      first_switch, load_address, load_expect, measure, model_load_failed,
-                      open_groups, read_counters, ring, stage)
+                      first_switch, frame_summary, load_address, load_expect, measure,
+                      model_load_failed, open_groups, read_counters, ring, stage)
 from tbx_profiles import make_profile, single_bank_placement, spread_ensemble, tiled_fields
+from tbx_replay import FrameLog
 
 KEYS = [0x00B0_0000 + index for index in range(8)]
 PAYLOAD = 1472
@@ -60,7 +61,7 @@ class LineRate:
 
 @cocotb.test(timeout_time=8, timeout_unit="ms")
 async def test_load_under_line_rate(dut):
-    tb = Testbench(dut, seed=451)
+    tb = Testbench(dut, seed=451, watchdog=150_000)
     tb.model.feed = FeedConfig(header_length=20)
     await tb.start()
     first = throughput_profile(seed=451)
@@ -68,6 +69,7 @@ async def test_load_under_line_rate(dut):
     await engine_light(tb, first, KEYS)
     before = await read_counters(tb)
 
+    log = FrameLog(tb)
     traffic = LineRate(tb, first, 0x1000)
     await tb.wait_until(lambda: len(tb.frame_results) >= 2, 2000, "traffic")
     image, _placement = build_image(second)
@@ -82,6 +84,9 @@ async def test_load_under_line_rate(dut):
     await traffic.stop()
     await tb.drain()
     delta = counter_delta(before, await read_counters(tb))
+    for line in frame_summary(tb):
+        tb.log.info("%s", line)
+    log.judge_without_drops()
     measure(tb, "load_under_traffic", cycles=took, datagrams=traffic.sent,
             admit_drops=delta[6])
     assert status.code == expected, f"load status {status.code:#04x}"
@@ -122,7 +127,7 @@ async def wait_draining(tb, bank, cycles):
 
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def test_load_refused_active_armed_draining(dut):
-    tb = Testbench(dut, seed=452)
+    tb = Testbench(dut, seed=452, watchdog=150_000)
     await tb.start()
     slow = slow_profile(452)
     normal = all_buy_profile(3, seed=453)
@@ -199,7 +204,7 @@ async def errors_setup(tb, seed):
 
 @cocotb.test(timeout_time=12, timeout_unit="ms")
 async def test_load_range_errors(dut):
-    tb = Testbench(dut, seed=454)
+    tb = Testbench(dut, seed=454, watchdog=250_000)
     await tb.start()
     profile = await errors_setup(tb, 454)
     image, _placement = build_image(profile)
@@ -216,7 +221,7 @@ async def test_load_range_errors(dut):
 
 @cocotb.test(timeout_time=8, timeout_unit="ms")
 async def test_load_axi_errors(dut):
-    tb = Testbench(dut, seed=457)
+    tb = Testbench(dut, seed=457, watchdog=150_000)
     await tb.start()
     profile = await errors_setup(tb, 457)
     image, _placement = build_image(profile)
@@ -270,7 +275,7 @@ def with_record(image, offset, word):
 
 @cocotb.test(timeout_time=8, timeout_unit="ms")
 async def test_load_missing_node(dut):
-    tb = Testbench(dut, seed=455)
+    tb = Testbench(dut, seed=455, watchdog=150_000)
     await tb.start()
     active = all_buy_profile(3, seed=455)
     await engine_light(tb, active, KEYS)

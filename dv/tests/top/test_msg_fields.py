@@ -110,7 +110,7 @@ def value_spread(plans):
 # ============================================================================
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def test_field_widths_orders_signs(dut):
-    tb = Testbench(dut, seed=341)
+    tb = Testbench(dut, seed=341, watchdog=150_000)
     await tb.start()
     rng = random.Random(341)
     types = field_types()
@@ -151,7 +151,7 @@ EXTREME_QUANTIZERS = [
 
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def test_quantizer_saturation(dut):
-    tb = Testbench(dut, seed=342)
+    tb = Testbench(dut, seed=342, watchdog=150_000)
     await tb.start()
     rng = random.Random(342)
     types = field_types()

@@ -100,8 +100,15 @@ async def test_zero_prefix_truncation_unknown(dut):
     send_payload(tb, build_payload(seq, [body(KEYS[1]), body(KEYS[2])], feed, tail=tail))
     seq += 2
 
+    await tb.drain(100)
+    after_first = await read_counters(tb, [12])
+
     # zero prefix as the first message
     send_payload(tb, build_payload(seq, [], feed, tail=b"\x00\x00" + framed([body(KEYS[3])])))
+    await tb.drain(100)
+    after_second = await read_counters(tb, [12])
+    tb.log.info("zero-prefix counter after each datagram: %d, %d",
+                counter_delta(before, after_first)[12], counter_delta(before, after_second)[12])
 
     # prefix beyond the datagram end, with all template fields present
     payload = build_payload(seq, [body(KEYS[4]), body(KEYS[5], 60)], feed, lengths=[None, 200])

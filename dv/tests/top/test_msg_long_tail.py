@@ -57,9 +57,11 @@ async def test_fcs_after_last_decision(dut):
     assert len(cancel_records) == FRAMES // 2
 
     # the case only bites if the trigger leaves before the frame ends
-    late = [entry.trigger for entry in tb.board.triggers.values()
-            if entry.trigger.valid_cycle >= tb.timings[entry.trigger.stamp].end_cycle]
-    early = FRAMES - len(late)
-    tb.log.info("%d of %d triggers left before their frame's /T/", early, FRAMES)
-    assert not late, f"{len(late)} triggers waited for the frame end, first {late[0]}"
+    late = {"long body": 0, "zero prefix": 0}
+    for entry in tb.board.triggers.values():
+        kind = "zero prefix" if (entry.trigger.seq - 0x100) % 3 == 2 else "long body"
+        margin = tb.timings[entry.trigger.stamp].end_cycle - entry.trigger.valid_cycle
+        late[kind] += margin <= 0
+    tb.log.info("triggers at or after their frame's /T/: %s", late)
+    assert not any(late.values()), f"triggers waited for the frame end: {late}"
     await tb.finish()

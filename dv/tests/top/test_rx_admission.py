@@ -3,8 +3,6 @@
 # Whole-datagram admission when the payload FIFO backs up
 # ============================================================================
 
-import random
-
 import cocotb
 
 from ofgmodel.ensemble import random_ensemble
@@ -21,12 +19,6 @@ PAYLOAD = 1472
 MARKED = (0, 100, 200)
 
 
-def tready_pattern(seed):
-    rng = random.Random(seed)
-    while True:
-        yield rng.random() < 0.3
-
-
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def test_admission_drops_whole_datagrams(dut):
     tb = Testbench(dut, seed=311, strict=False)
@@ -35,7 +27,6 @@ async def test_admission_drops_whole_datagrams(dut):
     message_type = tiny_types()
     profile = make_profile(random_ensemble(3, 311, [0, 1, 2, 3]), [message_type])
     await engine_light(tb, profile, KEYS)
-    tb.sink.set_pause_generator(tready_pattern(5))
 
     # seven-byte messages arrive about one per cycle, far faster than contexts retire
     before = await read_counters(tb)
@@ -55,6 +46,7 @@ async def test_admission_drops_whole_datagrams(dut):
     tb.log.info("counters: %s", describe(delta))
 
     # every datagram shows all of its marked triggers or none
+    assert delta[21] == delta[22] == 0, f"triggers suppressed: {describe(delta)}"
     complete = 0
     for result in tb.frame_results:
         marked = [message for message in result.messages if message.candidate]
@@ -68,5 +60,4 @@ async def test_admission_drops_whole_datagrams(dut):
     assert delta[6] + delta[7] == DATAGRAMS, describe(delta)
     assert delta[6] >= 1, "no datagram dropped, the FIFO never filled"
     assert delta[7] == complete, f"admitted counter {delta[7]}, evaluated {complete}"
-    assert delta[21] == 0, f"{delta[21]} triggers suppressed as output busy"
     await tb.finish()

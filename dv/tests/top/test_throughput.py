@@ -10,8 +10,10 @@ from ofgmodel.frames import PREAMBLE, udp_frame, with_fcs
 from ofgmodel.image import build_image
 from ofgmodel.profiles import throughput_profile
 from ofgtb import Testbench
-from tbx_host import counter_delta, describe, engine_light, measure, read_counters
+from tbx_host import (counter_delta, describe, engine_light, frame_summary, measure,
+                      read_counters)
 from tbx_profiles import landed_features
+from tbx_replay import FrameLog
 
 KEYS = [0x00F0_0000 + index for index in range(16)]
 DATAGRAMS = 16
@@ -34,6 +36,7 @@ async def test_line_rate_no_drops(dut):
     assert landed == {16} and rows <= 4, "setup: profile outside the throughput budget"
     await engine_light(tb, profile, KEYS)
     before = await read_counters(tb)
+    log = FrameLog(tb)
 
     # all datagrams queued at once: the source sends them with the minimum gap
     seq = 0x1000
@@ -46,6 +49,9 @@ async def test_line_rate_no_drops(dut):
     await tb.drain()
     delta = counter_delta(before, await read_counters(tb))
     tb.log.info("counters: %s", describe(delta))
+    for line in frame_summary(tb):
+        tb.log.info("%s", line)
+    dropped = log.judge_without_drops()
 
     starts = sorted(timing.start_cycle for _result, timing in tb.board.frames.values())
     wire = (starts[-1] - starts[0]) / (len(starts) - 1)
@@ -60,6 +66,7 @@ async def test_line_rate_no_drops(dut):
             cycles_per_message_arriving=f"{arrival:.2f}",
             cycles_per_message_decided=f"{evaluated:.2f}", admit_drops=delta[6],
             worst_latency=worst)
+    assert delta[6] == dropped, f"admission counter {delta[6]}, datagrams without triggers {dropped}"
     assert delta[6] == 0, f"{delta[6]} datagrams dropped by admission"
     assert delta[7] == DATAGRAMS, f"{delta[7]} datagrams admitted of {DATAGRAMS}"
     assert len(tb.board.triggers) == messages, f"{len(tb.board.triggers)} of {messages} decided"

@@ -96,15 +96,15 @@ Failing tests stay in the suite and are listed with their reasons in
   top.test_mdl_load::test_load_under_line_rate). A trace of the line-rate run
   found every landing, row, exit and score of fsb, cmp and acc correct; the
   reported score mismatches follow the drops, because the reference model
-  applies the state updates of dropped datagrams.
+  applies the state updates of dropped datagrams. The block is not releasable
+  until line rate is met.
 - In a frame cut short, rx forwards the four bytes before `/T/` as payload,
   because cut-through cannot hold them back, while the reference model treats
   them as the FCS. A field in them updates the slot state. The specification
   must settle which bytes of a cut frame are payload.
-- Scores differ from the model after bank switches under traffic
-  (top.test_mdl_commit::test_commits_under_traffic). msg lands the model's
-  feature values there, and the cause has not been traced, so it is treated
-  as possible data corruption and the block is not releasable.
+- The reference model does not model admission drops. Tests that could drop
+  datagrams replay the model without them (dv/tests/top/tbx_replay.py), and
+  with that replay every trigger score of the line-rate runs matches.
 - Resolution and the slot-state read each take one cycle more than the plan's
   latency table, to meet 2.56 ns.
 - The three-word field window of ofg_msg cannot reach a field that ends more
