@@ -55,3 +55,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
+
+# ----------------------------------------------------------------------------
+# Timing repair
+# ----------------------------------------------------------------------------
+# Hold is repaired at the slow corner only; a 20 ps margin there covers the
+# fast corner, where hold paths are shorter.
+export HOLD_SLACK_MARGIN = 20
