@@ -59,6 +59,6 @@ export MACRO_PLACE_HALO  = 2 2
 # ----------------------------------------------------------------------------
 # Timing repair
 # ----------------------------------------------------------------------------
-# Hold is repaired at the slow corner only; a 20 ps margin there covers the
-# fast corner, where hold paths are shorter.
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired with a 5 ps margin so that the shifts of detailed routing
+# leave the fast corner at or above zero.
+export HOLD_SLACK_MARGIN = 5
