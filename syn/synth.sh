@@ -147,27 +147,12 @@ report_wns -digits 1
 report_worst_slack -max -digits 1
 report_worst_slack -min -digits 1
 
-# worst setup path into each instance under the top
-set rows [open $out_dir/instances.tsv w]
-foreach instance [get_cells *] {
-  if {![get_property \$instance is_hierarchical]} {
-    continue
-  }
-  set name [get_full_name \$instance]
-  current_instance \$name
-  set cells [get_cells -hierarchical *]
-  current_instance
-  foreach path [find_timing_paths -path_delay max -to \$cells -group_path_count 1] {
-    puts \$rows [join [list \$name [get_property \$instance ref_name] \\
-      [get_full_name [get_property \$path startpoint]] \\
-      [get_full_name [get_property \$path endpoint]] \\
-      [format %.1f [get_property \$path slack]]] "\t"]
-    if {[get_property \$path slack] < 0} {
-      report_checks -path_delay max -to \$cells -fields {fanout slew cap} -digits 1
-    }
-  }
-}
-close \$rows
+# Constraints as OpenSTA read them, then the per-unit slack. The inside
+# figures need every path across a unit boundary made false, so they come last.
+source $root/syn/synth_units.tcl
+write_ports $out_dir/ports.tsv
+write_sdc -no_timestamp $out_dir/constraints_used.sdc
+write_unit_rows $out_dir/units.tsv $top
 exit
 EOF
 

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # ============================================================================
 # synth_report.py
-# Cells, memories and slack of one synthesis run
+# Per-unit figures and sign-off rules of one synthesis run
 # ============================================================================
 
 import json
@@ -10,11 +10,40 @@ import re
 import sys
 from pathlib import Path
 
+CLOCK_PS = 2560.0
 FLOP_MAX_BITS = 4096
 WRAPPERS = ("ofg_ram_sp", "ofg_ram_1r1w")
 FLOP_ARRAY = "ofg_ram_flop"
 MACRO_SHAPE = re.compile(r"^fake\w+_(\d+)x(\d+)$")
 MEMORY = re.compile(r"^  memory (?:.*\s)?width (\d+) (?:.*\s)?size (\d+)\b.*\s\\(\S+)$")
+CHECKS = ("internal", "entering", "hold")
+SUMMARY = {
+    "tns": re.compile(r"^tns max (-?[0-9.]+)$"),
+    "wns": re.compile(r"^wns max (-?[0-9.]+)$"),
+    "setup": re.compile(r"^worst slack max (-?[0-9.]+)$"),
+    "hold": re.compile(r"^worst slack min (-?[0-9.]+)$"),
+}
+SDC_COMMANDS = (
+    "current_design",
+    "create_clock",
+    "set_input_delay",
+    "set_output_delay",
+    "set_driving_cell",
+    "set_false_path",
+    "set_load",
+    "set_units",
+)
+
+# Known rule breaks. Each holds only while its id is listed in
+# dv/known_issues.txt, so deleting the line there brings the failure back.
+WAIVERS = {
+    "synth::cmp_record_arrays": ("arrays", r"(^ofg_cmp|\.u_cmp)\..*\.u_records$"),
+    "synth::top_profile_write_address": ("setup", r"^u_mdl/u_loader[./]"),
+}
+
+
+class Failure(Exception):
+    pass
 
 
 # ----------------------------------------------------------------------------
@@ -29,6 +58,15 @@ def macro_areas(lib_dir):
     return areas
 
 
+def known_ids(root):
+    path = root / "dv" / "known_issues.txt"
+    ids = set()
+    for line in path.read_text().splitlines():
+        if line and not line.startswith("#"):
+            ids.add(line.split()[0])
+    return ids
+
+
 def arrays(path):
     """Every array of the simulation wrappers' elaboration, by instance."""
     found = []
@@ -38,17 +76,21 @@ def arrays(path):
             name = line.split(" ", 1)[1].lstrip("\\")
             definition, _, instance = name.partition("$")
             module = (definition, instance or definition)
+            continue
+        if not line.startswith("  memory "):
+            continue
         memory = MEMORY.match(line)
-        if memory and module:
-            found.append(
-                {
-                    "definition": module[0],
-                    "path": module[1],
-                    "name": memory.group(3),
-                    "bits": int(memory.group(1)) * int(memory.group(2)),
-                    "shape": f"{memory.group(2)} x {memory.group(1)}",
-                }
-            )
+        if memory is None or module is None:
+            raise Failure(f"arrays.il: unparsed line: {line.strip()}")
+        found.append(
+            {
+                "definition": module[0],
+                "path": module[1],
+                "name": memory.group(3),
+                "bits": int(memory.group(1)) * int(memory.group(2)),
+                "shape": f"{memory.group(2)} x {memory.group(1)}",
+            }
+        )
     return found
 
 
@@ -67,53 +109,305 @@ def hierarchy(stat):
                 cells += number * sub_cells
                 for macro, used in sub_macros.items():
                     macros[macro] = macros.get(macro, 0) + number * used
+            elif kind.startswith("fake"):
+                macros[kind] = macros.get(kind, 0) + number
             else:
                 cells += number
-                if kind.startswith("fake"):
-                    macros[kind] = macros.get(kind, 0) + number
         totals[name] = (cells, macros)
         return totals[name]
 
     return modules, count
 
 
+def summary(path):
+    values = {}
+    for line in path.read_text(errors="replace").splitlines():
+        for key, pattern in SUMMARY.items():
+            found = pattern.match(line.strip())
+            if found:
+                values[key] = float(found.group(1))
+    missing = [key for key in SUMMARY if key not in values]
+    if missing:
+        raise Failure(f"timing.rpt: no {', '.join(missing)} line")
+    return values
+
+
+def unit_rows(path):
+    units = {}
+    for line in path.read_text().splitlines():
+        fields = line.split("\t")
+        if len(fields) != 6 or fields[2] not in CHECKS:
+            raise Failure(f"units.tsv: unparsed line: {line}")
+        unit, module, check, slack, start, end = fields
+        found = re.match(r"^(>=)?(-?[0-9]+\.[0-9])$", slack)
+        if slack != "none" and found is None:
+            raise Failure(f"units.tsv: unparsed slack: {line}")
+        entry = units.setdefault(unit, {"module": module})
+        if found is None:
+            entry[check] = (None, start, end, False)
+        else:
+            entry[check] = (float(found.group(2)), start, end, bool(found.group(1)))
+    for unit, entry in units.items():
+        missing = [check for check in CHECKS if check not in entry]
+        if missing:
+            raise Failure(f"units.tsv: {unit} has no {', '.join(missing)} row")
+    if not units:
+        raise Failure("units.tsv: no unit")
+    return units
+
+
+def sdc_delays(sdc_path, ports_path):
+    ports = {}
+    for line in ports_path.read_text().splitlines():
+        fields = line.split("\t")
+        if len(fields) != 2 or fields[0] not in ("input", "output"):
+            raise Failure(f"ports.tsv: unparsed line: {line}")
+        ports[fields[1]] = fields[0]
+
+    delays = {name: set() for name in ports}
+    period = None
+    text = sdc_path.read_text().replace("\\\n", " ")
+    for line in text.splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        command = line.split()[0]
+        if command not in SDC_COMMANDS:
+            raise Failure(f"{sdc_path.name}: unparsed line: {line}")
+        if command == "create_clock":
+            found = re.search(r"-period ([0-9.]+) .*\[get_ports \{clk\}\]", line)
+            if found is None:
+                raise Failure(f"{sdc_path.name}: unparsed clock: {line}")
+            period = float(found.group(1))
+        if command in ("set_input_delay", "set_output_delay"):
+            found = re.search(r"\[get_ports \{([^}]+)\}\]$", line)
+            if found is None:
+                raise Failure(f"{sdc_path.name}: unparsed delay: {line}")
+            kind = "input" if command == "set_input_delay" else "output"
+            for bound in ("-min", "-max"):
+                if f" {bound} " in f" {line} ":
+                    delays.setdefault(found.group(1), set()).add((kind, bound))
+    return ports, delays, period
+
+
 # ----------------------------------------------------------------------------
-# Memory check
+# Rules
 # ----------------------------------------------------------------------------
-def check_arrays(plan, found):
+def waived(kind, subject, known, used):
+    for issue, (waiver_kind, pattern) in WAIVERS.items():
+        if waiver_kind == kind and issue in known and re.search(pattern, subject):
+            used.add(issue)
+            return issue
+    return None
+
+
+def array_rows(plan, found):
     by_path = {entry["path"]: entry for entry in plan["instances"]}
     rows = []
-    problems = []
     for array in found:
-        kind = "flops"
         macros = []
         if array["definition"] in WRAPPERS:
             mapped = by_path.get(array["path"] + ".u_macro")
             if mapped is None:
-                problems.append(f"{array['path']}: no macro wrapper in the netlist")
-                continue
+                raise Failure(f"{array['path']}: no macro wrapper in the netlist")
             macros = mapped["macros"]
-            if macros:
-                kind = "macros"
-        if macros:
-            capacity = 0
-            for macro in macros:
-                shape = MACRO_SHAPE.match(macro)
-                capacity += int(shape.group(1)) * int(shape.group(2))
-            if capacity < array["bits"]:
-                problems.append(f"{array['path']}: {capacity} macro bits for {array['bits']}")
-        if array["bits"] > FLOP_MAX_BITS and kind != "macros":
-            problems.append(f"{array['path']}.{array['name']}: {array['bits']} bits in flops")
-        if array["bits"] <= FLOP_MAX_BITS and kind != "flops":
-            problems.append(f"{array['path']}: {array['bits']} bits in macros")
-        rows.append((array["path"], array["shape"], array["bits"], kind, macros))
+        rows.append(
+            {
+                "path": array["path"] if array["definition"] in WRAPPERS else f"{array['path']}.{array['name']}",
+                "shape": array["shape"],
+                "bits": array["bits"],
+                "macros": macros,
+            }
+        )
 
-    # parallel-read arrays stay in flops at every size
+    # Parallel-read arrays are one vector per instance, not a memory.
     for entry in plan["instances"]:
         if entry["definition"] == FLOP_ARRAY:
             bits = entry["ports"].get("rd_data", 0)
-            rows.append((entry["path"], f"{bits} bits", bits, "flops, every word read", []))
-    return rows, problems
+            rows.append({"path": entry["path"], "shape": f"{bits} bits read", "bits": bits, "macros": []})
+    return sorted(rows, key=lambda row: row["path"])
+
+
+def mapping(row):
+    if not row["macros"]:
+        return "flops"
+    kinds = sorted(set(row["macros"]))
+    return ", ".join(f"{row['macros'].count(kind)} x {kind}" for kind in kinds)
+
+
+def capacity(macros):
+    bits = 0
+    for macro in macros:
+        shape = MACRO_SHAPE.match(macro)
+        if shape is None:
+            raise Failure(f"macro {macro}: shape not in its name")
+        bits += int(shape.group(1)) * int(shape.group(2))
+    return bits
+
+
+# ----------------------------------------------------------------------------
+# Report
+# ----------------------------------------------------------------------------
+def slack_text(entry):
+    if entry[0] is None:
+        return "-"
+    return f"{'>=' if entry[3] else ''}{entry[0]:+.1f}"
+
+
+def section(title):
+    print()
+    print(title)
+    print("-" * len(title))
+
+
+def report(out_dir, top, root, lib_dir):
+    known = known_ids(root)
+    used = set()
+    verdicts = []
+    areas = macro_areas(lib_dir)
+    plan = json.loads((out_dir / "plan.json").read_text())
+    # the log lines of read_liberty come ahead of the JSON
+    text = (out_dir / "stat.json").read_text()
+    stat = json.loads(text[text.index("{") :])
+    modules, count = hierarchy(stat)
+    if top not in modules:
+        raise Failure(f"stat.json: no module {top}")
+    leftover = sorted({kind for entry in modules.values() for kind in entry["num_cells_by_type"] if kind.startswith("$")})
+    if leftover:
+        raise Failure("unmapped cells: " + " ".join(leftover))
+    timing = summary(out_dir / "timing.rpt")
+    units = unit_rows(out_dir / "units.tsv")
+    ports, delays, period = sdc_delays(out_dir / "constraints_used.sdc", out_dir / "ports.tsv")
+
+    cells, macros = count(top)
+    print(f"{top}: {cells:,} cells, {sum(macros.values())} macros, {modules[top]['area']:,.0f} um2, clock {CLOCK_PS:.0f} ps")
+
+    # units
+    section("Units")
+    print(
+        f"{'unit':<14} {'module':<14} {'cells':>10} {'area um2':>10}  {'internal':>9} {'entering':>9} {'hold':>7}  macros"
+    )
+    unit_cells = 0
+    for unit, entry in sorted(units.items()):
+        module = entry["module"]
+        if module not in modules:
+            raise Failure(f"stat.json: no module {module} for {unit}")
+        sub_cells, sub_macros = count(module)
+        unit_cells += sub_cells
+        listed = ", ".join(f"{used_count} {kind}" for kind, used_count in sorted(sub_macros.items())) or "-"
+        print(
+            f"{unit:<14} {module:<14} {sub_cells:>10,} {modules[module]['area']:>10,.0f}  "
+            f"{slack_text(entry['internal']):>9} {slack_text(entry['entering']):>9} {slack_text(entry['hold']):>7}  {listed}"
+        )
+    if len(units) > 1:
+        print(f"{'top level':<14} {top:<14} {cells - unit_cells:>10,}")
+
+    # macros
+    section("Macros")
+    print(f"{'macro':<22} {'count':>6} {'um2 each':>9} {'um2':>9}")
+    for kind, number in sorted(macros.items()):
+        print(f"{kind:<22} {number:>6} {areas.get(kind, 0.0):>9.1f} {areas.get(kind, 0.0) * number:>9.0f}")
+    macro_area = sum(areas.get(kind, 0.0) * number for kind, number in macros.items())
+    print(f"{'total':<22} {sum(macros.values()):>6} {'':>9} {macro_area:>9.0f}")
+
+    # worst paths
+    section("Worst paths")
+    print(f"{'unit':<14} {'check':<9} {'slack ps':>9}  startpoint -> endpoint")
+    for unit, entry in sorted(units.items()):
+        for check in CHECKS:
+            slack, start, end, bound = entry[check]
+            if slack is not None and not bound:
+                print(f"{unit:<14} {check:<9} {slack:>9.1f}  {start} -> {end}")
+
+    # port constraints
+    section("Port constraints")
+    inputs = [name for name, kind in ports.items() if kind == "input" and name != "clk"]
+    outputs = [name for name, kind in ports.items() if kind == "output"]
+    bare_inputs = [n for n in inputs if delays.get(n, set()) != {("input", "-min"), ("input", "-max")}]
+    bare_outputs = [n for n in outputs if delays.get(n, set()) != {("output", "-min"), ("output", "-max")}]
+    verdicts.append(
+        ("clock clk at 2,560 ps", [] if period == CLOCK_PS else [f"clock period {period} ps in the SDC"])
+    )
+    verdicts.append(
+        (f"separate -min and -max input delays on every data input ({len(inputs)})", [f"input {n}" for n in bare_inputs])
+    )
+    verdicts.append(
+        (f"separate -min and -max output delays on every output ({len(outputs)})", [f"output {n}" for n in bare_outputs])
+    )
+    for title, problems in verdicts[-3:]:
+        print(f"{'FAIL' if problems else 'PASS'}  {title}")
+        for problem in problems[:20]:
+            print(f"      {problem}")
+
+    # timing
+    section("Timing")
+    print(f"worst setup {timing['setup']:+.1f} ps, total negative {timing['tns']:.1f} ps, worst hold {timing['hold']:+.1f} ps")
+    setup_breaks = []
+    setup_waived = []
+    for unit, entry in sorted(units.items()):
+        for check in ("internal", "entering"):
+            slack, start, end, bound = entry[check]
+            if slack is None or slack >= 0:
+                continue
+            if bound:
+                setup_breaks.append(f"{unit} {check} not resolved, every enumerated path entered from outside")
+                continue
+            issue = waived("setup", start, known, used)
+            line = f"{unit} {check} {slack:+.1f} ps from {start}"
+            if issue:
+                setup_waived.append(f"{line} ({issue})")
+            else:
+                setup_breaks.append(line)
+    if timing["setup"] < 0 and not setup_breaks and not setup_waived:
+        setup_breaks.append(f"worst setup {timing['setup']:+.1f} ps outside every unit")
+    title = "setup slack 0 ps or more on every path"
+    verdicts.append((title, setup_breaks))
+    print(f"{'FAIL' if setup_breaks else 'PASS'}  {title}{' except known issues' if setup_waived else ''}")
+    for line in setup_breaks + setup_waived:
+        print(f"      {line}")
+    print("NOTE  hold is repaired in layout, so the hold figures are reported only")
+
+    # arrays
+    section("Arrays")
+    rows = array_rows(plan, arrays(out_dir / "arrays.il"))
+    width = max([len(row["path"]) for row in rows] + [8])
+    print(f"{'instance':<{width}} {'words x bits':>16} {'bits':>7}  mapping")
+    large_breaks, large_waived, small_breaks = [], [], []
+    for row in rows:
+        print(f"{row['path']:<{width}} {row['shape']:>16} {row['bits']:>7}  {mapping(row)}")
+        if row["macros"] and capacity(row["macros"]) < row["bits"]:
+            large_breaks.append(f"{row['path']}: {capacity(row['macros'])} macro bits for {row['bits']}")
+        if row["bits"] > FLOP_MAX_BITS and not row["macros"]:
+            issue = waived("arrays", row["path"], known, used)
+            if issue:
+                large_waived.append(f"{row['path']} ({issue})")
+            else:
+                large_breaks.append(f"{row['path']}: {row['bits']} bits in flops")
+        if row["bits"] <= FLOP_MAX_BITS and row["macros"]:
+            small_breaks.append(f"{row['path']}: {row['bits']} bits in macros")
+    large = sum(1 for row in rows if row["bits"] > FLOP_MAX_BITS)
+    title = f"arrays over {FLOP_MAX_BITS:,} bits map to macros ({large})"
+    verdicts.append((title, large_breaks))
+    print()
+    print(f"{'FAIL' if large_breaks else 'PASS'}  {title}{' except known issues' if large_waived else ''}")
+    for line in large_breaks + large_waived:
+        print(f"      {line}")
+    title = f"arrays of {FLOP_MAX_BITS:,} bits or fewer stay in flops ({len(rows) - large})"
+    verdicts.append((title, small_breaks))
+    print(f"{'FAIL' if small_breaks else 'PASS'}  {title}")
+    for line in small_breaks:
+        print(f"      {line}")
+
+    # result
+    section("Result")
+    if top == "ofg_top":
+        for issue in sorted(i for i in known if i in WAIVERS and i not in used):
+            print(f"NOTE  {issue} is listed in dv/known_issues.txt but nothing needed it")
+    failed = [title for title, problems in verdicts if problems]
+    for title in failed:
+        print(f"FAIL  {title}")
+    print(f"synth: {'FAIL' if failed else 'PASS'}")
+    return 1 if failed else 0
 
 
 # ----------------------------------------------------------------------------
@@ -122,86 +416,16 @@ def check_arrays(plan, found):
 def main():
     out_dir = Path(sys.argv[1])
     top = sys.argv[2]
+    root = Path(__file__).resolve().parent.parent
     lib_dir = os.environ.get(
         "SYNTH_LIB_DIR",
         os.path.join(os.environ.get("FLOW_HOME", "/opt/orfs/flow"), "platforms/asap7/lib/NLDM"),
     )
-    areas = macro_areas(lib_dir)
-    plan = json.loads((out_dir / "plan.json").read_text())
-    # the log lines of read_liberty come ahead of the JSON
-    text = (out_dir / "stat.json").read_text()
-    stat = json.loads(text[text.index("{") :])
-    modules, count = hierarchy(stat)
-    problems = []
-
-    # cells and macros
-    cells, macros = count(top)
-    macro_count = sum(macros.values())
-    macro_area = sum(areas.get(kind, 0.0) * used for kind, used in macros.items())
-    print(
-        f"top {top}: {cells} cells ({macro_count} macros, {macro_area:.0f} um2 of macros), "
-        f"area {modules[top]['area']:.0f} um2 with macros"
-    )
-    leftover = [kind for entry in modules.values() for kind in entry["num_cells_by_type"] if kind.startswith("$")]
-    if leftover:
-        problems.append("unmapped cells: " + " ".join(sorted(set(leftover))))
-
-    print()
-    print(f"{'module':<24} {'uses':>5} {'cells each':>11} {'area um2':>10} {'macros':>7} {'macro um2':>10}")
-    for kind, number in sorted(modules[top]["num_cells_by_type"].items()):
-        if kind not in modules:
-            continue
-        sub_cells, sub_macros = count(kind)
-        sub_area = sum(areas.get(m, 0.0) * used for m, used in sub_macros.items())
-        print(
-            f"{kind:<24} {number:>5} {sub_cells:>11} {modules[kind]['area']:>10.0f} "
-            f"{sum(sub_macros.values()):>7} {sub_area:>10.0f}"
-        )
-
-    # macro shapes
-    print()
-    print(f"{'macro':<24} {'count':>5} {'um2 each':>10}")
-    for kind, used in sorted(macros.items()):
-        print(f"{kind:<24} {used:>5} {areas.get(kind, 0.0):>10.1f}")
-
-    # slack
-    timing = (out_dir / "timing.rpt").read_text(errors="replace")
-    print()
-    for line in timing.splitlines():
-        if re.match(r"^(wns|tns|worst slack)", line):
-            print(line)
-    # worst instance of every module under the top
-    rows_path = out_dir / "instances.tsv"
-    worst = {}
-    if rows_path.exists():
-        for line in rows_path.read_text().splitlines():
-            name, module, start, end, slack = line.split("\t")
-            count = worst.get(module, (0,))[0] + 1
-            if module not in worst or float(slack) < worst[module][2]:
-                worst[module] = (count, name, float(slack), start, end)
-            else:
-                worst[module] = (count,) + worst[module][1:]
-    if worst:
-        print()
-        print(f"{'module':<24} {'timed':>5} {'worst instance':<24} {'slack ps':>9}  startpoint -> endpoint")
-        for module, (count, name, slack, start, end) in sorted(worst.items()):
-            print(f"{module:<24} {count:>5} {name:<24} {slack:>9.1f}  {start} -> {end}")
-
-    # arrays
-    rows, array_problems = check_arrays(plan, arrays(out_dir / "arrays.il"))
-    problems += array_problems
-    print()
-    print(f"arrays over {FLOP_MAX_BITS} bits map to macros, smaller arrays to flops")
-    print(f"{'instance':<52} {'words x bits':>14} {'bits':>7}  mapping")
-    for path, shape, bits, kind, used in sorted(rows):
-        detail = kind
-        if used:
-            detail += f" ({len(used)} x {used[0]})"
-        print(f"{path:<52} {shape:>14} {bits:>7}  {detail}")
-
-    for problem in problems:
-        print(f"synth: {problem}")
-    return 1 if problems else 0
+    try:
+        return report(out_dir, top, root, lib_dir)
+    except (Failure, OSError, ValueError, KeyError) as error:
+        print(f"synth: FAIL, {error}")
+        return 1
 
 
 if __name__ == "__main__":
