@@ -424,9 +424,45 @@ gives the units that take each section.
      - 1,024
      - acc
 
-A beat is taken in the cycle in which every unit of its section is ready.
-``mdl_pw_valid`` does not wait for the readies, so a unit can see a beat more
-than once before it is taken, and every table write is by address.
+The bus runs from register to register. A beat is checked as it enters a
+one-beat output register in the loader, which drives ``mdl_pw_*``, and it
+stays there until every unit of its section is ready in the same cycle. Each
+unit registers the bus in its own input copy before any use, and its ready is
+a register with no path from the bus. A unit that is ready in a cycle must
+write the beat offered in that cycle, from the copy in the next cycle or later
+from a buffer. A beat that waits for another unit is copied again, so each
+unit keeps the section, bank and address of the last beat it copied until the
+bus shows no beat, and does not write a copy with that key a second time.
+
+The load status is written only when the output register is empty, the last
+beat was taken at least two cycles before and every unit is ready, so every
+write has landed before the bank can be run by a canary or committed. Each
+unit therefore keeps its ready low while it owes a write beyond its copy. The
+table gives the writes and the ready of each unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Writes from the copy
+     - Ready low
+   * - msg
+     - Type table, quantizers, template beat into the landing list staging
+     - While the four list rows of a type are written after its last template
+       beat, and while a template beat waits in the copy for them
+   * - ist
+     - Quantizer copies
+     - In reset
+   * - fsb
+     - Directory copies
+     - In reset
+   * - cmp
+     - Node records
+     - In reset
+   * - acc
+     - Leaf write buffer, one word per cycle in which the memory's exit port
+       is free
+     - While the buffer holds a beat or the copy waits for it
 
 The directory and node checks use bitmaps and never search. Each group keeps
 a 128-bit bitmap of the list records its runs cover. A run outside records 0
@@ -572,9 +608,9 @@ valid/ready unless the table says there is no back-pressure.
      - One beat per cycle, decisions out of message order, frame end after
        its messages' decisions, no back-pressure
    * - mdl, units
-     - Profile write bus
+     - Profile write bus, registered at both ends
      - Address is the beat index within the section, a beat is taken when
-       every unit of its section is ready
+       every unit of its section is ready, each unit writes a beat once
    * - csr, units
      - Command and status
      - One status word per accepted command

@@ -1521,12 +1521,14 @@ end of a load or canary, at the switch, when it is superseded, or at once when
 it is refused.
 
 A load or a canary runs until its status is written, and model commands behind
-it wait in the queue. Nothing waits behind an armed switch: a load and a
-canary are refused while a switch is armed, so a stopped feed can never hold
-the queue. A load clears the bank's previous-bank mark at its start, whatever
-its outcome, so a rollback to that bank is refused from then on. A model
-command is taken only in a cycle without a message start, and it sees the
-bank state left by every earlier message start.
+it wait in the queue. A load's status is written only after every table write
+of the image has landed, so a canary or commit behind it sees the whole bank.
+Nothing waits behind an armed switch: a load and a canary are refused while a
+switch is armed, so a stopped feed can never hold the queue. A load clears the
+bank's previous-bank mark at its start, whatever its outcome, so a rollback to
+that bank is refused from then on. A model command is taken only in a cycle
+without a message start, and it sees the bank state left by every earlier
+message start.
 
 A rollback while a commit is armed replaces that commit. With two banks the
 previous bank, when intact, is the bank the commit targets, so the rollback

@@ -61,6 +61,7 @@ module ofg_acc (
   localparam integer PW_WORD = OFG_PW_DATA_W / 2;
   localparam integer SW = OFG_SCORE_W;
   localparam integer DEC_W = 2 + 1 + SW;
+  localparam integer PW_KEY_W = OFG_PW_TABLE_W + 1 + OFG_PW_ADDR_W;
   localparam [COUNT_W-1:0] TREES_COUNT = TREES[COUNT_W-1:0];
 
   input wire clk;
@@ -107,9 +108,9 @@ module ofg_acc (
   input wire mdl_pw_valid;
   input wire [OFG_PW_TABLE_W-1:0] mdl_pw_table;
   input wire mdl_pw_bank;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // top address bits and the padding of each 64-bit leaf word are unused
   input wire [OFG_PW_ADDR_W-1:0] mdl_pw_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the padding of each 64-bit leaf word is unused
   input wire [OFG_PW_DATA_W-1:0] mdl_pw_data;
   /* verilator lint_on UNUSEDSIGNAL */
   output wire acc_pw_ready;
@@ -122,43 +123,65 @@ module ofg_acc (
   // ==========================================================================
   // Context state
   // ==========================================================================
-  reg [CTX-1:0] ctx_bank_q;
-  reg [2*CTX-1:0] ctx_shape_q;
-  reg [CTX-1:0] ctx_early_q;
-  reg [CTX-1:0] ctx_open_q;
-  reg [CTX*SW-1:0] low_q;
-  reg [CTX*SW-1:0] high_q;
-  reg [CTX*COUNT_W-1:0] remaining_q;
+  reg  [           CTX-1:0] ctx_bank_q;
+  reg  [         2*CTX-1:0] ctx_shape_q;
+  reg  [           CTX-1:0] ctx_early_q;
+  reg  [           CTX-1:0] ctx_open_q;
+  reg  [        CTX*SW-1:0] low_q;
+  reg  [        CTX*SW-1:0] high_q;
+  reg  [   CTX*COUNT_W-1:0] remaining_q;
 
   // decisions and scores waiting for the output register
-  reg [CTX-1:0] dec_wait_q;
-  reg [CTX*DEC_W-1:0] dec_hold_q;
-  reg [CTX-1:0] score_wait_q;
+  reg  [           CTX-1:0] dec_wait_q;
+  reg  [     CTX*DEC_W-1:0] dec_hold_q;
+  reg  [           CTX-1:0] score_wait_q;
 
   // ==========================================================================
   // Leaf writes
   // ==========================================================================
-  // A beat carries two leaves of one group, and both land in the same
-  // memory, so the beat is held and written one word per free cycle.
-  reg run_q;
-  reg [1:0] wb_valid_q;
-  reg [GROUP_W-1:0] wb_group_q;
-  reg wb_mem_q;
-  reg [2*POS_W-1:0] wb_addr_q;
-  reg [2*WORD_W-1:0] wb_data_q;
+  // The bus is registered before any use. A beat carries two leaves of one
+  // group, and both land in the same memory, so the copy moves to a write
+  // buffer that writes one word per free cycle. Ready is high only when the
+  // buffer will be empty and the copy free in the next cycle, so a ready acc
+  // never owes a write. The key of the last beat retired is kept until the
+  // bus shows no beat, and a copy with that key is dropped.
+  reg                       run_q;
+  reg                       pw_ready_q;
+  reg                       pw_valid_q;
+  reg  [OFG_PW_TABLE_W-1:0] pw_table_q;
+  reg                       pw_bank_q;
+  reg  [ OFG_PW_ADDR_W-1:0] pw_addr_q;
+  reg  [      2*WORD_W-1:0] pw_data_q;
+  reg                       pw_offered_q;
+  reg                       pw_last_valid_q;
+  reg  [      PW_KEY_W-1:0] pw_last_key_q;
+  reg  [               1:0] wb_valid_q;
+  reg  [       GROUP_W-1:0] wb_group_q;
+  reg                       wb_mem_q;
+  reg  [       2*POS_W-1:0] wb_addr_q;
+  reg  [      2*WORD_W-1:0] wb_data_q;
 
-  wire pw_leaf = mdl_pw_valid & (mdl_pw_table == OFG_TBL_LEAF);
-  assign acc_pw_ready = run_q & ~(pw_leaf & (|wb_valid_q));
-  wire pw_take = pw_leaf & run_q & ~(|wb_valid_q);
+  wire                      pw_accept = mdl_pw_valid && pw_ready_q;
+  wire [      PW_KEY_W-1:0] pw_key = {pw_table_q, pw_bank_q, pw_addr_q};
+  wire                      pw_repeat = pw_last_valid_q && (pw_key == pw_last_key_q);
+  wire                      pw_leaf = pw_valid_q && !pw_repeat && (pw_table_q == OFG_TBL_LEAF);
 
-  wire [POS_W-2:0] pw_pair = mdl_pw_addr[POS_W-2:0];
-  wire [GROUP_W-1:0] pw_group = mdl_pw_addr[POS_W-1+:GROUP_W];
-  wire [1:0] pw_shape = mdl_cfg_shape[2*mdl_pw_bank+:2];
+  wire [         EXITS-1:0] port_free = ~cmp_acc_exit_valid;
+  wire                      wb_free = port_free[2*wb_group_q+wb_mem_q];
+  wire                      wb_fire = (|wb_valid_q) & wb_free;
+  wire                      wb_word = ~wb_valid_q[0];
+  wire                      wb_open = (wb_valid_q == 2'b00) || (wb_fire && (wb_valid_q != 2'b11));
+  wire                      pw_move = pw_leaf && wb_open;
+  wire                      pw_retire = pw_valid_q && (pw_move || !pw_leaf);
+
+  wire [         POS_W-2:0] pw_pair = pw_addr_q[POS_W-2:0];
+  wire [       GROUP_W-1:0] pw_group = pw_addr_q[POS_W-1+:GROUP_W];
+  wire [               1:0] pw_shape = mdl_cfg_shape[2*pw_bank_q+:2];
 
   // The two leaves of a beat differ in bit 0 only, so they share a memory.
-  wire [2*POS_W-1:0] pw_addr;
-  wire [CODES-1:0] pw_mem_by_shape;
-  wire pw_mem = pw_mem_by_shape[pw_shape];
+  wire [       2*POS_W-1:0] pw_addr;
+  wire [         CODES-1:0] pw_mem_by_shape;
+  wire                      pw_mem = pw_mem_by_shape[pw_shape];
 
   generate
     for (gw = 0; gw < 2; gw = gw + 1) begin : g_pw_leaf
@@ -184,22 +207,35 @@ module ofg_acc (
         end
       end
 
-      assign pw_addr[gw*POS_W+:POS_W] = {mdl_pw_bank, index_by_shape[pw_shape*(POS_W-1)+:POS_W-1]};
+      assign pw_addr[gw*POS_W+:POS_W] = {pw_bank_q, index_by_shape[pw_shape*(POS_W-1)+:POS_W-1]};
     end
   endgenerate
 
-  wire [EXITS-1:0] port_free = ~cmp_acc_exit_valid;
-  wire wb_free = port_free[2*wb_group_q+wb_mem_q];
-  wire wb_fire = (|wb_valid_q) & wb_free;
-  wire wb_word = ~wb_valid_q[0];
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_q      <= 1'b0;
-      wb_valid_q <= 2'b00;
+      run_q           <= 1'b0;
+      pw_ready_q      <= 1'b0;
+      pw_valid_q      <= 1'b0;
+      pw_offered_q    <= 1'b0;
+      pw_last_valid_q <= 1'b0;
+      pw_last_key_q   <= {PW_KEY_W{1'b0}};
+      wb_valid_q      <= 2'b00;
     end else begin
-      run_q <= 1'b1;
-      if (pw_take) begin
+      run_q        <= 1'b1;
+      pw_ready_q   <= run_q && wb_open && !pw_move && !(pw_valid_q && !pw_retire);
+      pw_offered_q <= mdl_pw_valid;
+      if (pw_accept) begin
+        pw_valid_q <= 1'b1;
+      end else if (pw_retire) begin
+        pw_valid_q <= 1'b0;
+      end
+      if (!pw_offered_q) begin
+        pw_last_valid_q <= 1'b0;
+      end else if (pw_retire) begin
+        pw_last_valid_q <= 1'b1;
+        pw_last_key_q   <= pw_key;
+      end
+      if (pw_move) begin
         wb_valid_q <= 2'b11;
       end else if (wb_fire) begin
         wb_valid_q[wb_word] <= 1'b0;
@@ -208,13 +244,21 @@ module ofg_acc (
   end
 
   always @(posedge clk) begin
-    if (pw_take) begin
+    if (pw_accept) begin
+      pw_table_q <= mdl_pw_table;
+      pw_bank_q  <= mdl_pw_bank;
+      pw_addr_q  <= mdl_pw_addr;
+      pw_data_q  <= {mdl_pw_data[PW_WORD+:WORD_W], mdl_pw_data[WORD_W-1:0]};
+    end
+    if (pw_move) begin
       wb_group_q <= pw_group;
       wb_mem_q   <= pw_mem;
       wb_addr_q  <= pw_addr;
-      wb_data_q  <= {mdl_pw_data[PW_WORD+:WORD_W], mdl_pw_data[WORD_W-1:0]};
+      wb_data_q  <= pw_data_q;
     end
   end
+
+  assign acc_pw_ready = pw_ready_q;
 
   // ==========================================================================
   // Leaf read

@@ -32,6 +32,13 @@ module ofg_acc_chk #(
     input wire [CTX*COUNT_W-1:0] remaining_q,
     input wire                   wb_fire,
     input wire                   wb_free,
+    input wire [            1:0] wb_valid_q,
+    input wire                   run_q,
+    input wire                   pw_valid_q,
+    input wire                   mdl_pw_valid,
+    input wire [            2:0] mdl_pw_table,
+    input wire                   mdl_pw_bank,
+    input wire [           11:0] mdl_pw_addr,
     input wire                   acc_pw_ready
 );
 
@@ -171,6 +178,53 @@ module ofg_acc_chk #(
   wire alloc_busy = fsb_ctx_alloc_valid && acc_fsb_busy[fsb_ctx_alloc_ctx];
 
   // ==========================================================================
+  // Profile writes
+  // ==========================================================================
+  // A beat copied while ready is new unless the bus has held it since an
+  // earlier copy. Each new leaf beat is owed one write, paid when its second
+  // word leaves the buffer.
+  logic pw_seen_q;
+  logic [15:0] pw_seen_key_q;
+  logic [2:0] pw_owed_q;
+  logic pw_new_q;
+  logic pw_idle_q;
+
+  wire [15:0] pw_bus_key = {mdl_pw_table, mdl_pw_bank, mdl_pw_addr};
+  wire pw_new = mdl_pw_valid && acc_pw_ready && mdl_pw_table == 3'd5 &&
+      !(pw_seen_q && pw_bus_key == pw_seen_key_q);
+  wire pw_paid = wb_fire && wb_valid_q != 2'b11;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pw_seen_q     <= 1'b0;
+      pw_seen_key_q <= '0;
+      pw_owed_q     <= '0;
+      pw_new_q      <= 1'b0;
+      pw_idle_q     <= 1'b0;
+    end else begin
+      if (!mdl_pw_valid) begin
+        pw_seen_q <= 1'b0;
+      end else if (acc_pw_ready) begin
+        pw_seen_q     <= 1'b1;
+        pw_seen_key_q <= pw_bus_key;
+      end
+      pw_owed_q <= pw_owed_q + 3'(pw_new) - 3'(pw_paid);
+      pw_new_q  <= pw_new;
+      pw_idle_q <= run_q && !pw_valid_q && wb_valid_q == 2'b00;
+    end
+  end
+
+  // no write without a beat owed, and the copy and buffer hold two at most
+  wire pw_write_twice = pw_paid && pw_owed_q == '0;
+  wire pw_owed_over = pw_owed_q > 3'd2;
+
+  // a ready acc owes nothing but the beat it copied in the cycle before
+  wire pw_ready_owes = acc_pw_ready && !pw_new_q && pw_owed_q != '0;
+
+  // with nothing in hand a cycle earlier, ready is high whatever the bus holds
+  wire pw_ready_dropped = pw_idle_q && !acc_pw_ready;
+
+  // ==========================================================================
   // Concurrent assertions
   // ==========================================================================
 `ifndef FORMAL
@@ -205,6 +259,15 @@ module ofg_acc_chk #(
   a_write_free :
   assert property (@(posedge clk) disable iff (off) wb_fire |-> wb_free);
 
+  a_pw_write_once :
+  assert property (@(posedge clk) disable iff (off) !pw_write_twice && !pw_owed_over);
+
+  a_pw_ready_settled :
+  assert property (@(posedge clk) disable iff (off) !pw_ready_owes);
+
+  a_pw_ready_from_state :
+  assert property (@(posedge clk) disable iff (off) !pw_ready_dropped);
+
   // Outputs are checked from the second clock edge in reset, because the
   // simulator may order the first edge's reset against the sampling.
   logic reset_held;
@@ -233,6 +296,9 @@ module ofg_acc_chk #(
       f_full_score : assert (!full_score_bad);
       f_early_bound : assert (!early_bound_bad);
       f_write_free : assert (!wb_fire || wb_free);
+      f_pw_write_once : assert (!pw_write_twice && !pw_owed_over);
+      f_pw_ready_settled : assert (!pw_ready_owes);
+      f_pw_ready_from_state : assert (!pw_ready_dropped);
     end
   end
 `endif

@@ -26,6 +26,11 @@ module ofg_cmp_chk #(
     input wire [         2*CTX-1:0] ctx_shape_q,
     input wire [           CTX-1:0] ctx_evaluated,
     input wire [           CTX-1:0] update_busy,
+    input wire                      mdl_pw_valid,
+    input wire [               2:0] mdl_pw_table,
+    input wire                      mdl_pw_bank,
+    input wire [              11:0] mdl_pw_addr,
+    input wire                      pw_write,
     input wire                      cmp_pw_ready
 );
 
@@ -185,11 +190,58 @@ module ofg_cmp_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) stuck == '0);
 
   // ==========================================================================
+  // Profile writes
+  // ==========================================================================
+  // A beat copied while ready is new unless the bus has held it since an
+  // earlier copy. Each new node beat is written once, in the next cycle.
+  logic pw_seen_q;
+  logic [15:0] pw_seen_key_q;
+  logic pw_owed_q;
+  logic pw_ready_q;
+
+  wire [15:0] pw_bus_key = {mdl_pw_table, mdl_pw_bank, mdl_pw_addr};
+  wire pw_new = mdl_pw_valid && cmp_pw_ready && mdl_pw_table == 3'd4 &&
+      !(pw_seen_q && pw_bus_key == pw_seen_key_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pw_seen_q     <= 1'b0;
+      pw_seen_key_q <= '0;
+      pw_owed_q     <= 1'b0;
+      pw_ready_q    <= 1'b0;
+    end else begin
+      if (!mdl_pw_valid) begin
+        pw_seen_q <= 1'b0;
+      end else if (cmp_pw_ready) begin
+        pw_seen_q     <= 1'b1;
+        pw_seen_key_q <= pw_bus_key;
+      end
+      pw_owed_q  <= pw_new;
+      pw_ready_q <= cmp_pw_ready;
+    end
+  end
+
+  logic pw_write_bad;
+  logic pw_ready_fell;
+
+  assign pw_write_bad  = pw_write != pw_owed_q;
+  assign pw_ready_fell = pw_ready_q && !cmp_pw_ready;
+
+  a_pw_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !pw_write_bad);
+
+  // ready never falls, whatever the bus carries
+  a_pw_ready_steady :
+  assert property (@(posedge clk) disable iff (!rst_n) !pw_ready_fell);
+
+  // ==========================================================================
   // Immediate twins for the formal tools
   // ==========================================================================
 `ifdef FORMAL
   always @(*) begin
     if (rst_n) begin
+      f_pw_write_once : assert (!pw_write_bad);
+      f_pw_ready_steady : assert (!pw_ready_fell);
       f_push_promised : assert (!push_unpromised);
       f_alloc_idle : assert (!alloc_busy);
       f_slot_order : assert (!slot_bad);

@@ -119,6 +119,7 @@ module ofg_fsb_chk #(
     input logic [ 11:0] mdl_pw_addr,
     input logic [127:0] mdl_pw_data,
     input logic         fsb_pw_ready,
+    input logic         pw_directory,
 
     // internal
     input logic             msg_take,
@@ -633,6 +634,42 @@ module ofg_fsb_chk #(
   a_canary_result :
   assert property (@(posedge clk) disable iff (off)
       !fsb_mdl_cny_done_valid || fsb_mdl_cny_done_abort == abort_event[released_ctx]);
+
+  // ==========================================================================
+  // Profile writes
+  // ==========================================================================
+  // A beat copied while ready is new unless the bus has held it since an
+  // earlier copy. Each new directory beat is written once, in the next cycle.
+  logic pw_seen_q;
+  logic [15:0] pw_seen_key_q;
+  logic pw_owed_q;
+
+  wire [15:0] pw_bus_key = {mdl_pw_table, mdl_pw_bank, mdl_pw_addr};
+  wire pw_new = mdl_pw_valid && fsb_pw_ready && mdl_pw_table == TBL_DIRECTORY &&
+      !(pw_seen_q && pw_bus_key == pw_seen_key_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pw_seen_q     <= 1'b0;
+      pw_seen_key_q <= '0;
+      pw_owed_q     <= 1'b0;
+    end else begin
+      if (!mdl_pw_valid) begin
+        pw_seen_q <= 1'b0;
+      end else if (fsb_pw_ready) begin
+        pw_seen_q     <= 1'b1;
+        pw_seen_key_q <= pw_bus_key;
+      end
+      pw_owed_q <= pw_new;
+    end
+  end
+
+  a_pw_write_once :
+  assert property (@(posedge clk) disable iff (off) pw_directory == pw_owed_q);
+
+  // ready never falls, whatever the bus carries
+  a_pw_ready_steady :
+  assert property (@(posedge clk) disable iff (off) $past(fsb_pw_ready) |-> fsb_pw_ready);
 
   // ==========================================================================
   // Reset

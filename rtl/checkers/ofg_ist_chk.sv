@@ -46,7 +46,13 @@ module ofg_ist_chk (
     input logic        s4_writer_q,
     input logic [11:0] s4_slot_q,
     input logic [ 3:0] req_count_q,
-    input logic [ 7:0] present
+    input logic [ 7:0] present,
+    input logic        mdl_pw_valid,
+    input logic [ 2:0] mdl_pw_table,
+    input logic        mdl_pw_bank,
+    input logic [11:0] mdl_pw_addr,
+    input logic        pw_quant,
+    input logic        ist_pw_ready
 );
 
   // ==========================================================================
@@ -197,6 +203,42 @@ module ofg_ist_chk (
   a_msg_key_held :
   assert property (@(posedge clk) disable iff (off)
       (msg_ist_key_valid && !ist_msg_ready) |=> msg_ist_key_valid);
+
+  // ==========================================================================
+  // Profile writes
+  // ==========================================================================
+  // A beat copied while ready is new unless the bus has held it since an
+  // earlier copy. Each new QUANT beat is written once, in the next cycle.
+  logic pw_seen_q;
+  logic [15:0] pw_seen_key_q;
+  logic pw_owed_q;
+
+  wire [15:0] pw_bus_key = {mdl_pw_table, mdl_pw_bank, mdl_pw_addr};
+  wire pw_new = mdl_pw_valid && ist_pw_ready && mdl_pw_table == 3'd2 &&
+      !(pw_seen_q && pw_bus_key == pw_seen_key_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pw_seen_q     <= 1'b0;
+      pw_seen_key_q <= '0;
+      pw_owed_q     <= 1'b0;
+    end else begin
+      if (!mdl_pw_valid) begin
+        pw_seen_q <= 1'b0;
+      end else if (ist_pw_ready) begin
+        pw_seen_q     <= 1'b1;
+        pw_seen_key_q <= pw_bus_key;
+      end
+      pw_owed_q <= pw_new;
+    end
+  end
+
+  a_pw_write_once :
+  assert property (@(posedge clk) disable iff (off) pw_quant == pw_owed_q);
+
+  // ready never falls, whatever the bus carries
+  a_pw_ready_steady :
+  assert property (@(posedge clk) disable iff (off) $past(ist_pw_ready) |-> ist_pw_ready);
 
 endmodule
 

@@ -4,60 +4,68 @@
 // ============================================================================
 
 module ofg_mdl_chk (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        msg_mdl_start,
-    input wire        mdl_msg_bank,
-    input wire        mdl_msg_bank_valid,
-    input wire [15:0] mdl_msg_epoch,
-    input wire        fsb_mdl_release_valid,
-    input wire        fsb_mdl_release_bank,
-    input wire        rx_busy,
-    input wire        mdl_csr_cmd_ready,
-    input wire        mdl_csr_sts_valid,
-    input wire        csr_mdl_sts_ready,
-    input wire [31:0] mdl_csr_sts_word,
-    input wire        mdl_pw_valid,
-    input wire        mdl_pw_bank,
-    input wire        m_axi_arvalid,
-    input wire        m_axi_arready,
-    input wire [63:0] m_axi_araddr,
-    input wire [ 7:0] m_axi_arlen,
-    input wire        mdl_fsb_cny_alloc_valid,
-    input wire        fsb_mdl_cny_alloc_ready,
-    input wire        mdl_fsb_cny_alloc_bank,
-    input wire        mdl_fsb_cny_ann_valid,
-    input wire        fsb_mdl_cny_ann_ready,
-    input wire        mdl_fsb_cny_land_valid,
-    input wire        mdl_fsb_cny_end_valid,
-    input wire [ 6:0] mdl_fsb_cny_end_count,
-    input wire [ 5:0] mdl_fsb_cny_end_flags,
-    input wire        fsb_mdl_cny_done_valid,
-    input wire        fsb_mdl_cny_done_abort,
-    input wire        load_start,
-    input wire        load_done,
-    input wire        canary_start,
-    input wire        canary_done,
-    input wire [ 7:0] canary_result,
-    input wire        canary_bank,
-    input wire        canary_running,
-    input wire        switch_now,
-    input wire        cmd_arm,
-    input wire        cmd_answer,
-    input wire        cmd_supersede,
-    input wire [ 3:0] cmd_op,
-    input wire        cmd_bank,
-    input wire        cmd_force,
-    input wire        loading_q,
-    input wire        load_bank_q,
-    input wire        active_valid_q,
-    input wire        active_bank_q,
-    input wire        armed_q,
-    input wire        armed_bank_q,
-    input wire [15:0] epoch_q,
-    input wire [ 2:0] sts_count_q,
-    input wire [ 1:0] clean_q,
-    input wire [ 1:0] canary_q
+    input wire         clk,
+    input wire         rst_n,
+    input wire         msg_mdl_start,
+    input wire         mdl_msg_bank,
+    input wire         mdl_msg_bank_valid,
+    input wire [ 15:0] mdl_msg_epoch,
+    input wire         fsb_mdl_release_valid,
+    input wire         fsb_mdl_release_bank,
+    input wire         rx_busy,
+    input wire         mdl_csr_cmd_ready,
+    input wire         mdl_csr_sts_valid,
+    input wire         csr_mdl_sts_ready,
+    input wire [ 31:0] mdl_csr_sts_word,
+    input wire         mdl_pw_valid,
+    input wire [  2:0] mdl_pw_table,
+    input wire         mdl_pw_bank,
+    input wire [ 11:0] mdl_pw_addr,
+    input wire [127:0] mdl_pw_data,
+    input wire         msg_pw_ready,
+    input wire         ist_pw_ready,
+    input wire         fsb_pw_ready,
+    input wire         cmp_pw_ready,
+    input wire         acc_pw_ready,
+    input wire         m_axi_arvalid,
+    input wire         m_axi_arready,
+    input wire [ 63:0] m_axi_araddr,
+    input wire [  7:0] m_axi_arlen,
+    input wire         mdl_fsb_cny_alloc_valid,
+    input wire         fsb_mdl_cny_alloc_ready,
+    input wire         mdl_fsb_cny_alloc_bank,
+    input wire         mdl_fsb_cny_ann_valid,
+    input wire         fsb_mdl_cny_ann_ready,
+    input wire         mdl_fsb_cny_land_valid,
+    input wire         mdl_fsb_cny_end_valid,
+    input wire [  6:0] mdl_fsb_cny_end_count,
+    input wire [  5:0] mdl_fsb_cny_end_flags,
+    input wire         fsb_mdl_cny_done_valid,
+    input wire         fsb_mdl_cny_done_abort,
+    input wire         load_start,
+    input wire         load_done,
+    input wire         canary_start,
+    input wire         canary_done,
+    input wire [  7:0] canary_result,
+    input wire         canary_bank,
+    input wire         canary_running,
+    input wire         switch_now,
+    input wire         cmd_arm,
+    input wire         cmd_answer,
+    input wire         cmd_supersede,
+    input wire [  3:0] cmd_op,
+    input wire         cmd_bank,
+    input wire         cmd_force,
+    input wire         loading_q,
+    input wire         load_bank_q,
+    input wire         active_valid_q,
+    input wire         active_bank_q,
+    input wire         armed_q,
+    input wire         armed_bank_q,
+    input wire [ 15:0] epoch_q,
+    input wire [  2:0] sts_count_q,
+    input wire [  1:0] clean_q,
+    input wire [  1:0] canary_q
 );
 
   localparam [3:0] OP_COMMIT = 4'd3;
@@ -107,6 +115,49 @@ module ofg_mdl_chk (
   a_pw_idle_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       mdl_pw_valid |-> loading_q && mdl_pw_bank == load_bank_q);
+
+  // ==========================================================================
+  // Profile write bus
+  // ==========================================================================
+  // The bus comes from the loader's output register, which changes only when
+  // its beat is taken or a new beat enters the empty register.
+  logic pw_table_ready;
+
+  always_comb begin
+    case (mdl_pw_table)
+      3'd0, 3'd1: pw_table_ready = msg_pw_ready && fsb_pw_ready;
+      3'd2:       pw_table_ready = msg_pw_ready && ist_pw_ready;
+      3'd3, 3'd4: pw_table_ready = fsb_pw_ready && cmp_pw_ready;
+      3'd5:       pw_table_ready = acc_pw_ready;
+      default:    pw_table_ready = 1'b0;
+    endcase
+  end
+
+  wire pw_taken = mdl_pw_valid && pw_table_ready;
+  wire pw_units_ready = msg_pw_ready && ist_pw_ready && fsb_pw_ready && cmp_pw_ready &&
+      acc_pw_ready;
+
+  a_pw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mdl_pw_valid && !pw_taken |=> mdl_pw_valid &&
+      $stable(
+      {mdl_pw_table, mdl_pw_bank, mdl_pw_addr, mdl_pw_data}
+  ));
+
+  a_pw_empty_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !mdl_pw_valid |=> mdl_pw_valid || $stable(
+      {mdl_pw_table, mdl_pw_addr, mdl_pw_data}
+  ));
+
+  // the load status waits until every unit has written the last beat
+  a_pw_done_landed :
+  assert property (@(posedge clk) disable iff (!rst_n) load_done |-> !mdl_pw_valid && !$past(
+      pw_taken
+  ) && !$past(
+      pw_taken, 2
+  ) && $past(
+      pw_units_ready
+  ));
 
   a_start_clean_bank :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -36,7 +36,12 @@ module ofg_msg_chk (
     input logic [ 2:0] end_ctx,
     input logic [11:0] wq_q,
     input logic [11:0] retain,
-    input logic        take_data
+    input logic        take_data,
+    input logic        mdl_pw_valid,
+    input logic [ 2:0] mdl_pw_table,
+    input logic        mdl_pw_bank,
+    input logic [11:0] mdl_pw_addr,
+    input logic        msg_pw_ready
 );
 
   // Assertions sample rst_n for disable iff, which Verilator reports against
@@ -168,6 +173,67 @@ module ofg_msg_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
                    msg_fsb_end_valid && msg_fsb_end_flags[FLAG_ABORT] |->
                    !(msg_fsb_land_valid && (msg_fsb_land_ctx == msg_fsb_end_ctx)));
+
+  // ==========================================================================
+  // Profile writes
+  // ==========================================================================
+  // A beat copied while ready is new unless the bus has held it since an
+  // earlier copy. Each new type, quantizer or template beat is owed one
+  // write, and a template beat can wait in the copy for the list rows.
+  localparam logic [2:0] TBL_TYPE = 3'd0;
+  localparam logic [2:0] TBL_TEMPLATE = 3'd1;
+  localparam logic [2:0] TBL_QUANT = 3'd2;
+
+  wire pw_written = ofg_msg.u_tables.type_we || ofg_msg.u_tables.template_we ||
+      ofg_msg.u_tables.quant_we;
+  wire pw_busy = ofg_msg.u_tables.pw_valid_q || ofg_msg.u_tables.flush_q;
+
+  logic pw_seen_q;
+  logic [15:0] pw_seen_key_q;
+  logic [1:0] pw_owed_q;
+  logic pw_new_q;
+  logic pw_idle_q;
+
+  wire [15:0] pw_bus_key = {mdl_pw_table, mdl_pw_bank, mdl_pw_addr};
+  wire pw_mine = mdl_pw_table == TBL_TYPE || mdl_pw_table == TBL_TEMPLATE ||
+      mdl_pw_table == TBL_QUANT;
+  wire pw_new = mdl_pw_valid && msg_pw_ready && pw_mine &&
+      !(pw_seen_q && pw_bus_key == pw_seen_key_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pw_seen_q     <= 1'b0;
+      pw_seen_key_q <= '0;
+      pw_owed_q     <= '0;
+      pw_new_q      <= 1'b0;
+      pw_idle_q     <= 1'b0;
+    end else begin
+      if (!mdl_pw_valid) begin
+        pw_seen_q <= 1'b0;
+      end else if (msg_pw_ready) begin
+        pw_seen_q     <= 1'b1;
+        pw_seen_key_q <= pw_bus_key;
+      end
+      pw_owed_q <= pw_owed_q + 2'(pw_new) - 2'(pw_written);
+      pw_new_q  <= pw_new;
+      pw_idle_q <= !pw_busy;
+    end
+  end
+
+  // no write without a beat owed, and the copy holds one at most
+  a_pw_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(pw_written && pw_owed_q == '0) && pw_owed_q <= 2'd1);
+
+  // a ready msg owes no list rows and no beat but the one it copied in the
+  // cycle before
+  a_pw_ready_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   msg_pw_ready && !pw_new_q |-> pw_owed_q == '0 && !ofg_msg.u_tables.flush_q);
+
+  // with nothing in hand a cycle earlier, ready is high whatever the bus holds
+  a_pw_ready_from_state :
+  assert property (@(posedge clk) disable iff (!rst_n) pw_idle_q |-> msg_pw_ready);
 
   /* verilator lint_on SYNCASYNCNET */
 

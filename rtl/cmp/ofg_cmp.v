@@ -56,6 +56,7 @@ module ofg_cmp (
   localparam integer LEAVES = 1 << POS_W;
   localparam integer UPDATES = 2;
   localparam integer BEAT_W = PORTS * FEATS * OFG_FEAT_W;
+  localparam integer PW_KEY_W = OFG_PW_TABLE_W + 1 + OFG_PW_ADDR_W;
 
   input wire clk;
   input wire rst_n;
@@ -91,9 +92,8 @@ module ofg_cmp (
   input wire mdl_pw_valid;
   input wire [OFG_PW_TABLE_W-1:0] mdl_pw_table;
   input wire mdl_pw_bank;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the node section uses the low address bits only
   input wire [OFG_PW_ADDR_W-1:0] mdl_pw_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
   // bits 31:23 of every image record are zero
   input wire [OFG_PW_DATA_W-1:0] mdl_pw_data;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -110,13 +110,20 @@ module ofg_cmp (
   // ==========================================================================
   // Profile writes
   // ==========================================================================
-  // Node records are flops, so a beat is taken in every cycle. The write is
-  // registered once before it fans out to the groups.
+  // Node records are flops, so a beat is written in the cycle after it is
+  // copied and ready stays high. The loader holds a beat until fsb is ready
+  // too, so the same beat can be copied in several cycles. The key of the
+  // last beat copied is kept until the bus shows no beat, and a copy with
+  // that key is not written again.
   reg                        run_q;
-  reg                        pw_write_q;
+  reg                        pw_valid_q;
+  reg  [ OFG_PW_TABLE_W-1:0] pw_table_q;
   reg                        pw_bank_q;
   reg  [  OFG_PW_ADDR_W-1:0] pw_addr_q;
   reg  [PER_WORD*NODE_W-1:0] pw_data_q;
+  reg                        pw_offered_q;
+  reg                        pw_last_valid_q;
+  reg  [       PW_KEY_W-1:0] pw_last_key_q;
   wire [PER_WORD*NODE_W-1:0] pw_records;
 
   generate
@@ -125,20 +132,37 @@ module ofg_cmp (
     end
   endgenerate
 
+  wire [PW_KEY_W-1:0] pw_key = {pw_table_q, pw_bank_q, pw_addr_q};
+  wire pw_repeat = pw_last_valid_q && (pw_key == pw_last_key_q);
+  wire pw_write = pw_valid_q && !pw_repeat && (pw_table_q == OFG_TBL_NODE);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_q      <= 1'b0;
-      pw_write_q <= 1'b0;
+      run_q           <= 1'b0;
+      pw_valid_q      <= 1'b0;
+      pw_offered_q    <= 1'b0;
+      pw_last_valid_q <= 1'b0;
+      pw_last_key_q   <= {PW_KEY_W{1'b0}};
     end else begin
-      run_q      <= 1'b1;
-      pw_write_q <= run_q & mdl_pw_valid & (mdl_pw_table == OFG_TBL_NODE);
+      run_q        <= 1'b1;
+      pw_valid_q   <= mdl_pw_valid && run_q;
+      pw_offered_q <= mdl_pw_valid;
+      if (!pw_offered_q) begin
+        pw_last_valid_q <= 1'b0;
+      end else if (pw_valid_q) begin
+        pw_last_valid_q <= 1'b1;
+        pw_last_key_q   <= pw_key;
+      end
     end
   end
 
   always @(posedge clk) begin
-    pw_bank_q <= mdl_pw_bank;
-    pw_addr_q <= mdl_pw_addr;
-    pw_data_q <= pw_records;
+    if (mdl_pw_valid && run_q) begin
+      pw_table_q <= mdl_pw_table;
+      pw_bank_q  <= mdl_pw_bank;
+      pw_addr_q  <= mdl_pw_addr;
+      pw_data_q  <= pw_records;
+    end
   end
 
   assign cmp_pw_ready = run_q;
@@ -300,7 +324,7 @@ module ofg_cmp (
       ) u_lanes (
           .clk         (clk),
           .rst_n       (rst_n),
-          .pw_write    (pw_write_q && (pw_addr_q >> WORD_W) == gg),
+          .pw_write    (pw_write && (pw_addr_q >> WORD_W) == gg),
           .pw_bank     (pw_bank_q),
           .pw_word     (pw_addr_q[WORD_W-1:0]),
           .pw_data     (pw_data_q),

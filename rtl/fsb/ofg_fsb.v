@@ -148,6 +148,7 @@ module ofg_fsb (
   localparam integer IST_COUNT_W = 3;
   localparam integer CNY_COUNT_W = OFG_FEAT_ID_W + 1;
   localparam integer DEC_W = 2;
+  localparam integer PW_KEY_W = OFG_PW_TABLE_W + 1 + OFG_PW_ADDR_W;
 
   input wire clk;
   input wire rst_n;
@@ -352,6 +353,54 @@ module ofg_fsb (
   end
 
   // ==========================================================================
+  // Profile writes
+  // ==========================================================================
+  // The bus is registered before any use. fsb takes the type, template,
+  // directory and node beats and writes the directory. The loader holds a
+  // beat until every unit of its table is ready, so the same beat can be
+  // copied in several cycles. The key of the last beat copied is kept until
+  // the bus shows no beat, and a copy with that key is not written again.
+  reg pw_valid_q;
+  reg [OFG_PW_TABLE_W-1:0] pw_table_q;
+  reg pw_bank_q;
+  reg [OFG_PW_ADDR_W-1:0] pw_addr_q;
+  reg [OFG_PW_DATA_W-1:0] pw_data_q;
+  reg pw_offered_q;
+  reg pw_last_valid_q;
+  reg [PW_KEY_W-1:0] pw_last_key_q;
+
+  wire [PW_KEY_W-1:0] pw_key = {pw_table_q, pw_bank_q, pw_addr_q};
+  wire pw_repeat = pw_last_valid_q && (pw_key == pw_last_key_q);
+  wire pw_directory = pw_valid_q && !pw_repeat && (pw_table_q == OFG_TBL_DIRECTORY);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pw_valid_q      <= 1'b0;
+      pw_offered_q    <= 1'b0;
+      pw_last_valid_q <= 1'b0;
+      pw_last_key_q   <= {PW_KEY_W{1'b0}};
+    end else begin
+      pw_valid_q   <= mdl_pw_valid && run_q;
+      pw_offered_q <= mdl_pw_valid;
+      if (!pw_offered_q) begin
+        pw_last_valid_q <= 1'b0;
+      end else if (pw_valid_q) begin
+        pw_last_valid_q <= 1'b1;
+        pw_last_key_q   <= pw_key;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mdl_pw_valid && run_q) begin
+      pw_table_q <= mdl_pw_table;
+      pw_bank_q  <= mdl_pw_bank;
+      pw_addr_q  <= mdl_pw_addr;
+      pw_data_q  <= mdl_pw_data;
+    end
+  end
+
+  // ==========================================================================
   // Directory read
   // ==========================================================================
   // The read is issued from registers in the cycle after the announce, so
@@ -379,16 +428,14 @@ module ofg_fsb (
       .GROUPS(GROUPS),
       .READS (READS)
   ) u_dir (
-      .clk         (clk),
-      .rd_en       ({ist_mask_s1, main_mask_s1}),
-      .rd_addr     (dir_addr_s1),
-      .rd_data     (dir_data_s2),
-      .mdl_pw_valid(mdl_pw_valid),
-      .mdl_pw_table(mdl_pw_table),
-      .mdl_pw_bank (mdl_pw_bank),
-      .mdl_pw_addr (mdl_pw_addr),
-      .mdl_pw_data (mdl_pw_data),
-      .pw_take     (fsb_pw_ready)
+      .clk     (clk),
+      .rd_en   ({ist_mask_s1, main_mask_s1}),
+      .rd_addr (dir_addr_s1),
+      .rd_data (dir_data_s2),
+      .pw_write(pw_directory),
+      .pw_bank (pw_bank_q),
+      .pw_addr (pw_addr_q),
+      .pw_data (pw_data_q)
   );
 
   // ==========================================================================

@@ -8,12 +8,10 @@ module ofg_fsb_dir (
     rd_en,
     rd_addr,
     rd_data,
-    mdl_pw_valid,
-    mdl_pw_table,
-    mdl_pw_bank,
-    mdl_pw_addr,
-    mdl_pw_data,
-    pw_take
+    pw_write,
+    pw_bank,
+    pw_addr,
+    pw_data
 );
 
   `include "ofg_params.vh"
@@ -41,30 +39,30 @@ module ofg_fsb_dir (
   input wire [READS*ADDR_W-1:0] rd_addr;
   output wire [READS*ENTRY_W-1:0] rd_data;
 
-  // profile writes
-  input wire mdl_pw_valid;
-  input wire [OFG_PW_TABLE_W-1:0] mdl_pw_table;
-  input wire mdl_pw_bank;
-  input wire [OFG_PW_ADDR_W-1:0] mdl_pw_addr;
-  input wire [OFG_PW_DATA_W-1:0] mdl_pw_data;
-  input wire pw_take;
+  // registered directory beats
+  input wire pw_write;
+  input wire pw_bank;
+  input wire [OFG_PW_ADDR_W-1:0] pw_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // bit 15 of every entry is reserved
+  input wire [OFG_PW_DATA_W-1:0] pw_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Write decode
   // ==========================================================================
-  wire [PART_SEL_W-1:0] wr_part = mdl_pw_addr[PART_SEL_W-1:0];
-  wire [OFG_FEAT_ID_W-1:0] wr_feat = mdl_pw_addr[BEAT_TOP-1:PART_SEL_W];
-  wire wr_in_range = (mdl_pw_addr[OFG_PW_ADDR_W-1:BEAT_TOP] == 0);
-  wire wr_hit = mdl_pw_valid & pw_take & (mdl_pw_table == OFG_TBL_DIRECTORY) & wr_in_range;
-  wire [ADDR_W-1:0] wr_addr = {mdl_pw_bank, wr_feat};
+  wire [PART_SEL_W-1:0] wr_part = pw_addr[PART_SEL_W-1:0];
+  wire [OFG_FEAT_ID_W-1:0] wr_feat = pw_addr[BEAT_TOP-1:PART_SEL_W];
+  wire wr_in_range = (pw_addr[OFG_PW_ADDR_W-1:BEAT_TOP] == 0);
+  wire wr_hit = pw_write & wr_in_range;
+  wire [ADDR_W-1:0] wr_addr = {pw_bank, wr_feat};
 
   reg [PART_W-1:0] wr_word;
   integer j;
 
-  // bit 15 of every entry is reserved and dropped
   always @(*) begin
     for (j = 0; j < PART_GROUPS; j = j + 1) begin
-      wr_word[j*OFG_DIR_W+:OFG_DIR_W] = mdl_pw_data[j*16+:OFG_DIR_W];
+      wr_word[j*OFG_DIR_W+:OFG_DIR_W] = pw_data[j*16+:OFG_DIR_W];
     end
   end
 

@@ -68,6 +68,7 @@ module ofg_ist (
   localparam integer WALK_W = OFG_SLOT_W;
   localparam integer QADDR_W = OFG_FEAT_ID_W + 1;
   localparam integer QUANT_W = OFG_RAW_W + OFG_QSHIFT_W;
+  localparam integer PW_KEY_W = OFG_PW_TABLE_W + 1 + OFG_PW_ADDR_W;
   localparam integer DFEAT_W = OFG_DERIVED * OFG_FEAT_ID_W;
   localparam integer DVALUE_W = OFG_DERIVED * OFG_FEAT_W;
   localparam integer COUNT_W = 3;
@@ -140,9 +141,9 @@ module ofg_ist (
   input wire mdl_pw_valid;
   input wire [OFG_PW_TABLE_W-1:0] mdl_pw_table;
   input wire mdl_pw_bank;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // only QUANT beats are taken: feature address, offset and shift
   input wire [OFG_PW_ADDR_W-1:0] mdl_pw_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a QUANT beat holds the offset and shift in its low bits
   input wire [OFG_PW_DATA_W-1:0] mdl_pw_data;
   /* verilator lint_on UNUSEDSIGNAL */
   output wire ist_pw_ready;
@@ -173,11 +174,58 @@ module ofg_ist (
     end
   end
 
-  wire walk_map = walking_q && (walk_q[WALK_W-1:OFG_MAP_BUCKET_W] == 2'd0);
+  wire                      walk_map = walking_q && (walk_q[WALK_W-1:OFG_MAP_BUCKET_W] == 2'd0);
 
+  // ==========================================================================
+  // Profile writes
+  // ==========================================================================
+  // The bus is registered before any use. The loader holds a QUANT beat
+  // until msg is ready too, so the same beat can be copied in several
+  // cycles. The key of the last beat copied is kept until the bus shows no
+  // beat, and a copy with that key is not written again.
+  reg                       pw_valid_q;
+  reg  [OFG_PW_TABLE_W-1:0] pw_table_q;
+  reg                       pw_bank_q;
+  reg  [ OFG_PW_ADDR_W-1:0] pw_addr_q;
+  reg  [       QUANT_W-1:0] pw_data_q;
+  reg                       pw_offered_q;
+  reg                       pw_last_valid_q;
+  reg  [      PW_KEY_W-1:0] pw_last_key_q;
+
+  wire [      PW_KEY_W-1:0] pw_key = {pw_table_q, pw_bank_q, pw_addr_q};
+  wire                      pw_repeat = pw_last_valid_q && (pw_key == pw_last_key_q);
+  wire                      pw_quant = pw_valid_q && !pw_repeat && (pw_table_q == OFG_TBL_QUANT);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pw_valid_q      <= 1'b0;
+      pw_offered_q    <= 1'b0;
+      pw_last_valid_q <= 1'b0;
+      pw_last_key_q   <= {PW_KEY_W{1'b0}};
+    end else begin
+      pw_valid_q   <= mdl_pw_valid && alive_q;
+      pw_offered_q <= mdl_pw_valid;
+      if (!pw_offered_q) begin
+        pw_last_valid_q <= 1'b0;
+      end else if (pw_valid_q) begin
+        pw_last_valid_q <= 1'b1;
+        pw_last_key_q   <= pw_key;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mdl_pw_valid && alive_q) begin
+      pw_table_q <= mdl_pw_table;
+      pw_bank_q  <= mdl_pw_bank;
+      pw_addr_q  <= mdl_pw_addr;
+      pw_data_q  <= mdl_pw_data[QUANT_W-1:0];
+    end
+  end
+
+  // every copy is written in its own cycle, so ready needs no wait
   assign ist_pw_ready = alive_q;
 
-  wire                  pw_quant = mdl_pw_valid && alive_q && (mdl_pw_table == OFG_TBL_QUANT);
 
   // ==========================================================================
   // Map edit commands
@@ -761,9 +809,9 @@ module ofg_ist (
       .clk           (clk),
       .rst_n         (rst_n),
       .pw_write      (pw_quant),
-      .pw_bank       (mdl_pw_bank),
-      .pw_feat       (mdl_pw_addr[OFG_FEAT_ID_W-1:0]),
-      .pw_quant      (mdl_pw_data[QUANT_W-1:0]),
+      .pw_bank       (pw_bank_q),
+      .pw_feat       (pw_addr_q[OFG_FEAT_ID_W-1:0]),
+      .pw_quant      (pw_data_q),
       .q_rd_en       (q_rd_en),
       .q_rd_addr     (q_rd_addr),
       .s1_load       (s1_effective),

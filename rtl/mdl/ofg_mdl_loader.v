@@ -153,15 +153,14 @@ module ofg_mdl_loader (
   // ==========================================================================
   // Profile write bus
   // ==========================================================================
-  // pw_addr is the beat index within the section. fsb snoops the type and
-  // template beats and takes the directory and node beats with cmp. A beat
-  // is taken when every unit of its table is ready in the same cycle, and
-  // pw_valid does not wait for the readies, so a unit can see the same beat
-  // more than once before that.
+  // pw_addr is the beat index within the section. fsb takes the directory
+  // and node beats with cmp, and the type and template beats with msg. The
+  // bus is driven from the output register, which holds a beat until every
+  // unit of its table is ready in the same cycle. The checks below run on
+  // the beat as it enters the register.
   reg  [       2:0] table_id;
   reg  [      11:0] table_addr;
   reg               table_beat;
-  reg               table_ready;
 
   always @(*) begin
     table_beat = 1'b1;
@@ -188,24 +187,74 @@ module ofg_mdl_loader (
     end else begin
       table_beat = 1'b0;
     end
+  end
 
-    case (table_id)
-      OFG_TBL_TYPE, OFG_TBL_TEMPLATE:  table_ready = msg_pw_ready && fsb_pw_ready;
-      OFG_TBL_QUANT:                   table_ready = msg_pw_ready && ist_pw_ready;
-      OFG_TBL_DIRECTORY, OFG_TBL_NODE: table_ready = fsb_pw_ready && cmp_pw_ready;
-      OFG_TBL_LEAF:                    table_ready = acc_pw_ready;
-      default:                         table_ready = 1'b0;
+  // output register
+  reg         out_valid_q;
+  reg [  2:0] out_table_q;
+  reg [ 11:0] out_addr_q;
+  reg [127:0] out_data_q;
+  reg         out_ready;
+
+  always @(*) begin
+    case (out_table_q)
+      OFG_TBL_TYPE, OFG_TBL_TEMPLATE:  out_ready = msg_pw_ready && fsb_pw_ready;
+      OFG_TBL_QUANT:                   out_ready = msg_pw_ready && ist_pw_ready;
+      OFG_TBL_DIRECTORY, OFG_TBL_NODE: out_ready = fsb_pw_ready && cmp_pw_ready;
+      OFG_TBL_LEAF:                    out_ready = acc_pw_ready;
+      default:                         out_ready = 1'b0;
     endcase
   end
 
-  wire take = active_q && beat_valid && (beat_q != BEAT_END) && (!table_beat || table_ready);
+  wire out_take = out_valid_q && out_ready;
+  wire take = active_q && beat_valid && (beat_q != BEAT_END) &&
+              (!table_beat || !out_valid_q || out_take);
+  wire out_load = take && table_beat;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (start) begin
+      out_valid_q <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q <= 1'b1;
+    end else if (out_take) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_load) begin
+      out_table_q <= table_id;
+      out_addr_q  <= table_addr;
+      out_data_q  <= beat_data;
+    end
+  end
 
   assign beat_ready = take;
-  assign pw_valid   = active_q && beat_valid && table_beat;
-  assign pw_table   = table_id;
+  assign pw_valid   = out_valid_q;
+  assign pw_table   = out_table_q;
   assign pw_bank    = bank_q;
-  assign pw_addr    = table_addr;
-  assign pw_data    = beat_data;
+  assign pw_addr    = out_addr_q;
+  assign pw_data    = out_data_q;
+
+  // Each unit writes a taken beat from its own input copy one cycle later,
+  // and keeps its ready low while a write is still pending after that. The
+  // status therefore waits two cycles after the last take for every ready.
+  reg [1:0] take_age_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_age_q <= 2'd0;
+    end else if (out_take) begin
+      take_age_q <= 2'd1;
+    end else if (take_age_q != 2'd2) begin
+      take_age_q <= take_age_q + 2'd1;
+    end
+  end
+
+  wire units_ready = msg_pw_ready && ist_pw_ready && fsb_pw_ready && cmp_pw_ready && acc_pw_ready;
+  wire writes_landed = !out_valid_q && (take_age_q == 2'd2) && units_ready;
 
   // ==========================================================================
   // CRC
@@ -662,10 +711,12 @@ module ofg_mdl_loader (
           errors_q[ERR_DELIVERY] <= 1'b1;
         end
       end else if (finishing_q) begin
-        active_q    <= 1'b0;
-        finishing_q <= 1'b0;
-        done        <= 1'b1;
-        result      <= code;
+        if (writes_landed) begin
+          active_q    <= 1'b0;
+          finishing_q <= 1'b0;
+          done        <= 1'b1;
+          result      <= code;
+        end
       end else if (take) begin
         beat_q <= beat_q + 1'b1;
         crc_q  <= crc_next;

@@ -320,8 +320,10 @@ module ofg_msg (
   // ==========================================================================
   // Tables
   // ==========================================================================
-  wire pw_take = mdl_pw_valid && msg_pw_ready;
-  wire pw_busy;
+  wire quant_we;
+  wire quant_bank;
+  wire [OFG_FEAT_ID_W-1:0] quant_feat;
+  wire [QUANT_W-1:0] quant_data;
   wire [TABLES*16-1:0] type_table;
   wire [TABLES*OFG_TPL_COUNT_W-1:0] info_count;
   wire [TABLES*START_W-1:0] info_start;
@@ -333,36 +335,38 @@ module ofg_msg (
   wire [OFG_LIST_ROW_W-1:0] rd_row1;
 
   ofg_msg_tables u_tables (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .pw_type_we    (pw_take && (mdl_pw_table == OFG_TBL_TYPE)),
-      .pw_template_we(pw_take && (mdl_pw_table == OFG_TBL_TEMPLATE) && (mdl_pw_addr < 12'd128)),
-      .pw_bank       (mdl_pw_bank),
-      .pw_addr       (mdl_pw_addr[6:0]),
-      .pw_data       (mdl_pw_data),
-      .pw_busy       (pw_busy),
-      .type_table    (type_table),
-      .info_count    (info_count),
-      .info_start    (info_start),
-      .info_need     (info_need),
-      .summary       (summary),
-      .rd_addr0      (rd_addr0),
-      .rd_addr1      (rd_addr1),
-      .rd_row0       (rd_row0),
-      .rd_row1       (rd_row1)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .mdl_pw_valid(mdl_pw_valid),
+      .mdl_pw_table(mdl_pw_table),
+      .mdl_pw_bank (mdl_pw_bank),
+      .mdl_pw_addr (mdl_pw_addr),
+      .mdl_pw_data (mdl_pw_data),
+      .pw_ready    (msg_pw_ready),
+      .quant_we    (quant_we),
+      .quant_bank  (quant_bank),
+      .quant_feat  (quant_feat),
+      .quant_data  (quant_data),
+      .type_table  (type_table),
+      .info_count  (info_count),
+      .info_start  (info_start),
+      .info_need   (info_need),
+      .summary     (summary),
+      .rd_addr0    (rd_addr0),
+      .rd_addr1    (rd_addr1),
+      .rd_row0     (rd_row0),
+      .rd_row1     (rd_row1)
   );
 
-  reg pw_ready_q;
+  reg alive_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pw_ready_q <= 1'b0;
+      alive_q <= 1'b0;
     end else begin
-      pw_ready_q <= 1'b1;
+      alive_q <= 1'b1;
     end
   end
-
-  assign msg_pw_ready = pw_ready_q && !pw_busy;
 
   // ==========================================================================
   // Framing
@@ -686,16 +690,15 @@ module ofg_msg (
   // Quantizers
   // ==========================================================================
   wire [OFG_MSG_LAND*OFG_FEAT_W-1:0] slot_land;
-  wire quant_we = pw_take && (mdl_pw_table == OFG_TBL_QUANT) && (mdl_pw_addr < 12'd64);
 
   generate
     for (g = 0; g < OFG_MSG_LAND; g = g + 1) begin : g_quant
       ofg_msg_quant u_quant (
           .clk     (clk),
           .pw_we   (quant_we),
-          .pw_bank (mdl_pw_bank),
-          .pw_feat (mdl_pw_addr[OFG_FEAT_ID_W-1:0]),
-          .pw_data (mdl_pw_data[QUANT_W-1:0]),
+          .pw_bank (quant_bank),
+          .pw_feat (quant_feat),
+          .pw_data (quant_data),
           .bank    (slot_bank),
           .feat    (msg_fsb_ann_feat[OFG_FEAT_ID_W*g+:OFG_FEAT_ID_W]),
           .raw     (slot_raw[OFG_RAW_W*g+:OFG_RAW_W]),
@@ -786,7 +789,7 @@ module ofg_msg (
 
   wire bundle_busy = msg_ist_start_valid || msg_ist_key_valid || msg_ist_price_valid ||
                      msg_ist_size_valid || msg_ist_end_valid;
-  wire bundle_load = pw_ready_q && (!bundle_busy || ist_msg_ready);
+  wire bundle_load = alive_q && (!bundle_busy || ist_msg_ready);
 
   assign ist_free = !start_pend_q;
   assign ist_ok   = bundle_load && !(start_pend_q && (pend_ctx_q == cur_ctx));

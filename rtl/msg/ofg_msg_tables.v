@@ -1,17 +1,21 @@
 // ============================================================================
 // ofg_msg_tables.v
-// Type tables, landing lists and template summaries
+// Profile pw_write copy, type tables, landing lists
 // ============================================================================
 
 module ofg_msg_tables (
     clk,
     rst_n,
-    pw_type_we,
-    pw_template_we,
-    pw_bank,
-    pw_addr,
-    pw_data,
-    pw_busy,
+    mdl_pw_valid,
+    mdl_pw_table,
+    mdl_pw_bank,
+    mdl_pw_addr,
+    mdl_pw_data,
+    pw_ready,
+    quant_we,
+    quant_bank,
+    quant_feat,
+    quant_data,
     type_table,
     info_count,
     info_start,
@@ -40,17 +44,25 @@ module ofg_msg_tables (
   localparam integer SUM_DMASK = 3;
   localparam integer SUM_DFEAT = SUM_DMASK + OFG_DERIVED;
   localparam integer SUM_W = SUM_DFEAT + OFG_DERIVED * OFG_FEAT_ID_W;
+  localparam integer QUANT_W = OFG_RAW_W + OFG_QSHIFT_W;
+  localparam integer KEY_W = OFG_PW_TABLE_W + 1 + OFG_PW_ADDR_W;
 
   input wire clk;
   input wire rst_n;
 
   // profile writes, address is the beat within the section
-  input wire pw_type_we;
-  input wire pw_template_we;
-  input wire pw_bank;
-  input wire [6:0] pw_addr;
-  input wire [OFG_PW_DATA_W-1:0] pw_data;
-  output wire pw_busy;
+  input wire mdl_pw_valid;
+  input wire [OFG_PW_TABLE_W-1:0] mdl_pw_table;
+  input wire mdl_pw_bank;
+  input wire [OFG_PW_ADDR_W-1:0] mdl_pw_addr;
+  input wire [OFG_PW_DATA_W-1:0] mdl_pw_data;
+  output wire pw_ready;
+
+  // quantizer writes, one per beat
+  output wire quant_we;
+  output wire quant_bank;
+  output wire [OFG_FEAT_ID_W-1:0] quant_feat;
+  output wire [QUANT_W-1:0] quant_data;
 
   // per bank and type, item bank*16+type
   output wire [TABLES*16-1:0] type_table;
@@ -66,6 +78,83 @@ module ofg_msg_tables (
   output wire [OFG_LIST_ROW_W-1:0] rd_row1;
 
   // ==========================================================================
+  // Input copy
+  // ==========================================================================
+  // The bus is registered before any use. A beat is copied only while ready
+  // is high. The loader holds a beat until every unit of its table is ready,
+  // so the same beat can be copied again in a later cycle. The key of the
+  // last beat retired is kept until the bus shows no beat, and a copy with
+  // that key is dropped.
+  reg pw_ready_q;
+  reg pw_valid_q;
+  reg [OFG_PW_TABLE_W-1:0] pw_table_q;
+  reg pw_bank_q;
+  reg [OFG_PW_ADDR_W-1:0] pw_addr_q;
+  reg [OFG_PW_DATA_W-1:0] pw_data_q;
+  reg pw_offered_q;
+  reg pw_last_valid_q;
+  reg [KEY_W-1:0] pw_last_key_q;
+  reg flush_q;
+  reg [1:0] flush_row_q;
+
+  wire pw_accept = mdl_pw_valid && pw_ready_q;
+  wire [KEY_W-1:0] pw_key = {pw_table_q, pw_bank_q, pw_addr_q};
+  wire pw_repeat = pw_last_valid_q && (pw_key == pw_last_key_q);
+  wire pw_template = (pw_table_q == OFG_TBL_TEMPLATE) && (pw_addr_q < 12'd128);
+  wire pw_wait = pw_template && !pw_repeat && flush_q;
+  wire pw_retire = pw_valid_q && !pw_wait;
+  wire pw_write = pw_retire && !pw_repeat;
+
+  wire type_we = pw_write && (pw_table_q == OFG_TBL_TYPE) && (pw_addr_q < 12'd2);
+  wire template_we = pw_write && pw_template;
+
+  assign quant_we   = pw_write && (pw_table_q == OFG_TBL_QUANT) && (pw_addr_q < 12'd64);
+  assign quant_bank = pw_bank_q;
+  assign quant_feat = pw_addr_q[OFG_FEAT_ID_W-1:0];
+  assign quant_data = pw_data_q[QUANT_W-1:0];
+
+  wire [2:0] beat_index = pw_addr_q[2:0];
+  wire beat_final = beat_index == 3'd7;
+  wire flush_next = (template_we && beat_final) || (flush_q && (flush_row_q != ROWS[1:0] - 2'd1));
+
+  // Ready is dropped while list rows are still to be written, and while a
+  // template beat waits for them, so a ready unit never owes a write.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pw_ready_q      <= 1'b0;
+      pw_valid_q      <= 1'b0;
+      pw_offered_q    <= 1'b0;
+      pw_last_valid_q <= 1'b0;
+      pw_last_key_q   <= {KEY_W{1'b0}};
+    end else begin
+      pw_ready_q   <= !flush_next && !(pw_valid_q && !pw_retire);
+      pw_offered_q <= mdl_pw_valid;
+      if (pw_accept) begin
+        pw_valid_q <= 1'b1;
+      end else if (pw_retire) begin
+        pw_valid_q <= 1'b0;
+      end
+      if (!pw_offered_q) begin
+        pw_last_valid_q <= 1'b0;
+      end else if (pw_retire) begin
+        pw_last_valid_q <= 1'b1;
+        pw_last_key_q   <= pw_key;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pw_accept) begin
+      pw_table_q <= mdl_pw_table;
+      pw_bank_q  <= mdl_pw_bank;
+      pw_addr_q  <= mdl_pw_addr;
+      pw_data_q  <= mdl_pw_data;
+    end
+  end
+
+  assign pw_ready = pw_ready_q;
+
+  // ==========================================================================
   // Type tables
   // ==========================================================================
   reg [15:0] type_q[0:TABLES-1];
@@ -77,8 +166,8 @@ module ofg_msg_tables (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           type_q[g] <= 16'd0;
-        end else if (pw_type_we && (pw_addr[6:1] == 6'd0) && (INDEX[4:3] == {pw_bank, pw_addr[0]})) begin
-          type_q[g] <= pw_data[16*(g%8)+:16];
+        end else if (type_we && (INDEX[4:3] == {pw_bank_q, pw_addr_q[0]})) begin
+          type_q[g] <= pw_data_q[16*(g%8)+:16];
         end
       end
       assign type_table[16*g+:16] = type_q[g];
@@ -91,32 +180,8 @@ module ofg_msg_tables (
   // Fields fill the list from entry 0 up and constants from entry 31 down, so
   // the list read from the constants' first entry and wrapping at 32 has the
   // constants ahead of the fields in template order.
-  // template beats are registered before the list is built
-  reg beat_q;
-  reg beat_bank_q;
-  reg [6:0] beat_addr_q;
-  reg [OFG_PW_DATA_W-1:0] beat_data_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_q <= 1'b0;
-    end else begin
-      beat_q <= pw_template_we;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pw_template_we) begin
-      beat_bank_q <= pw_bank;
-      beat_addr_q <= pw_addr;
-      beat_data_q <= pw_data;
-    end
-  end
-
-  wire [OFG_TYPE_W-1:0] beat_type = beat_addr_q[6:3];
-  wire [2:0] beat_index = beat_addr_q[2:0];
+  wire [OFG_TYPE_W-1:0] beat_type = pw_addr_q[6:3];
   wire beat_first = beat_index == 3'd0;
-  wire beat_final = beat_index == 3'd7;
 
   reg [OFG_TPL_COUNT_W-1:0] fields_q;
   reg [OFG_TPL_COUNT_W-1:0] consts_q;
@@ -138,22 +203,10 @@ module ofg_msg_tables (
   integer select;
   integer j;
 
-  // A beat can be offered again until every unit of its section takes it, so
-  // a repeated beat restarts from the counts it started from the first time.
-  reg seen_q;
-  reg [7:0] seen_addr_q;
-  reg [OFG_TPL_COUNT_W-1:0] base_fields_q;
-  reg [OFG_TPL_COUNT_W-1:0] base_consts_q;
-  reg [NEED_W-1:0] base_need_q;
-  reg [SUM_W-1:0] base_sum_q;
-
-  wire repeat_beat = seen_q && (seen_addr_q == {beat_bank_q, beat_addr_q});
-  wire [OFG_TPL_COUNT_W-1:0] fields_from = beat_first ? {OFG_TPL_COUNT_W{1'b0}} :
-                                           repeat_beat ? base_fields_q : fields_q;
-  wire [OFG_TPL_COUNT_W-1:0] consts_from = beat_first ? {OFG_TPL_COUNT_W{1'b0}} :
-                                           repeat_beat ? base_consts_q : consts_q;
-  wire [NEED_W-1:0] need_from = beat_first ? {NEED_W{1'b0}} : repeat_beat ? base_need_q : need_q;
-  wire [SUM_W-1:0] sum_from = beat_first ? {SUM_W{1'b0}} : repeat_beat ? base_sum_q : sum_q;
+  wire [OFG_TPL_COUNT_W-1:0] fields_from = beat_first ? {OFG_TPL_COUNT_W{1'b0}} : fields_q;
+  wire [OFG_TPL_COUNT_W-1:0] consts_from = beat_first ? {OFG_TPL_COUNT_W{1'b0}} : consts_q;
+  wire [NEED_W-1:0] need_from = beat_first ? {NEED_W{1'b0}} : need_q;
+  wire [SUM_W-1:0] sum_from = beat_first ? {SUM_W{1'b0}} : sum_q;
 
   always @(*) begin
     fields_next = fields_from;
@@ -161,7 +214,7 @@ module ofg_msg_tables (
     need_next   = need_from;
     sum_next    = sum_from;
     for (j = 0; j < 4; j = j + 1) begin
-      entry        = beat_data_q[32*j+:32];
+      entry        = pw_data_q[32*j+:32];
       kind         = entry[OFG_TPL_KIND_LSB+:2];
       width        = {1'b0, entry[OFG_TPL_WIDTH_LSB+:3]} + 4'd1;
       field_end    = {1'b0, entry[OFG_TPL_ARG_LSB+:16]} + {13'd0, width};
@@ -208,50 +261,34 @@ module ofg_msg_tables (
   end
 
   // ==========================================================================
-  // Staging and row write-out
+  // Staging and row pw_write-out
   // ==========================================================================
-  reg flush_q;
-  reg [1:0] flush_row_q;
   reg flush_bank_q;
   reg [OFG_TYPE_W-1:0] flush_type_q;
   integer e;
   integer k;
 
-  assign pw_busy = flush_q || (beat_q && beat_final);
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fields_q      <= {OFG_TPL_COUNT_W{1'b0}};
-      consts_q      <= {OFG_TPL_COUNT_W{1'b0}};
-      need_q        <= {NEED_W{1'b0}};
-      sum_q         <= {SUM_W{1'b0}};
-      seen_q        <= 1'b0;
-      seen_addr_q   <= 8'd0;
-      base_fields_q <= {OFG_TPL_COUNT_W{1'b0}};
-      base_consts_q <= {OFG_TPL_COUNT_W{1'b0}};
-      base_need_q   <= {NEED_W{1'b0}};
-      base_sum_q    <= {SUM_W{1'b0}};
-      flush_q       <= 1'b0;
-      flush_row_q   <= 2'd0;
-      flush_bank_q  <= 1'b0;
-      flush_type_q  <= {OFG_TYPE_W{1'b0}};
+      fields_q     <= {OFG_TPL_COUNT_W{1'b0}};
+      consts_q     <= {OFG_TPL_COUNT_W{1'b0}};
+      need_q       <= {NEED_W{1'b0}};
+      sum_q        <= {SUM_W{1'b0}};
+      flush_q      <= 1'b0;
+      flush_row_q  <= 2'd0;
+      flush_bank_q <= 1'b0;
+      flush_type_q <= {OFG_TYPE_W{1'b0}};
     end else begin
-      if (beat_q) begin
-        fields_q      <= fields_next;
-        consts_q      <= consts_next;
-        need_q        <= need_next;
-        sum_q         <= sum_next;
-        seen_q        <= 1'b1;
-        seen_addr_q   <= {beat_bank_q, beat_addr_q};
-        base_fields_q <= fields_from;
-        base_consts_q <= consts_from;
-        base_need_q   <= need_from;
-        base_sum_q    <= sum_from;
+      if (template_we) begin
+        fields_q <= fields_next;
+        consts_q <= consts_next;
+        need_q   <= need_next;
+        sum_q    <= sum_next;
       end
-      if (beat_q && beat_final) begin
+      if (template_we && beat_final) begin
         flush_q      <= 1'b1;
         flush_row_q  <= 2'd0;
-        flush_bank_q <= beat_bank_q;
+        flush_bank_q <= pw_bank_q;
         flush_type_q <= beat_type;
       end else if (flush_q) begin
         flush_row_q <= flush_row_q + 2'd1;
@@ -263,7 +300,7 @@ module ofg_msg_tables (
   end
 
   always @(posedge clk) begin
-    if (beat_q) begin
+    if (template_we) begin
       for (e = 0; e < OFG_TPL_ENTRIES; e = e + 1) begin
         for (k = 0; k < 4; k = k + 1) begin
           if (put[k] && (put_index[k] == e[4:0])) begin
@@ -332,7 +369,7 @@ module ofg_msg_tables (
           start_q[g]   <= {START_W{1'b0}};
           extent_q[g]  <= {NEED_W{1'b0}};
           summary_q[g] <= {SUM_W{1'b0}};
-        end else if (beat_q && beat_final && (INDEX == {beat_bank_q, beat_type})) begin
+        end else if (template_we && beat_final && (INDEX == {pw_bank_q, beat_type})) begin
           count_q[g]   <= list_count;
           start_q[g]   <= list_start;
           extent_q[g]  <= need_next;

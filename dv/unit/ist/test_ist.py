@@ -263,6 +263,9 @@ class Bench:
                 dut.mdl_pw_bank.value = bank
                 dut.mdl_pw_addr.value = feature
                 dut.mdl_pw_data.value = (offset & MASK64) | (shift << 64)
+                # the beat stays on the bus until a cycle in which ist is ready
+                while not int(dut.ist_pw_ready.value):
+                    await FallingEdge(dut.clk)
         await FallingEdge(dut.clk)
         dut.mdl_pw_valid.value = 0
 

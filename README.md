@@ -125,8 +125,10 @@ Failing tests stay in the suite and are listed with their reasons in
   counter and fans out to 90 inputs in acc, cmp, fsb, ist and msg (423 fF).
   Each unit is mapped against a single port load, so no buffer tree is built
   across units before layout. Paths into acc, cmp, fsb, ist and msg from this
-  bus miss by 1,916 to 3,046 ps, and every other path meets. The RTL fix
-  (registered copies of the bus for each receiving unit) has not been made.
+  bus miss by 1,916 to 3,046 ps, and every other path meets. These figures
+  predate the current RTL, in which the bus is driven from an output register
+  in the loader and registered again at the input of each receiving unit, and
+  every ready is a register. The full design has not been synthesized since.
 - ofg_cmp compares every record a landing covers in the cycle after the push,
   two ports of 128 comparators in each group, so that a lane only picks result
   bits. The unit is about 2.4 million cells (304,084 µm²), most of the
