@@ -32,9 +32,8 @@ def early_bounds(message):
 
 
 def unmapped(message):
-    """UNMAPPED applies to a message whose key was looked up and missed."""
-    if message.no_model or message.unknown or message.refused:
-        return False
+    """UNMAPPED applies to every message that is not mapped, also one of
+    unknown type, without an active bank or refused by its length checks."""
     return not message.mapped
 
 
@@ -85,9 +84,7 @@ def message_counts(messages):
     """Message counters 8 to 11 and the retire stream counters 24 to 32.
 
     A message cut near its frame end (uncertain) may or may not have been
-    decided, so decision counters then get a range. Whether a message that
-    never looked its key up counts as unmapped is left open, so counter 28
-    gets a range as well.
+    decided, so decision counters then get a range.
     """
     counts = {
         8: len(messages),
@@ -101,10 +98,6 @@ def message_counts(messages):
         p.OFG_STAT_RET_UNMAPPED: sum(1 for message in messages if unmapped(message)),
     }
     expected = {index: exact(value) for index, value in counts.items()}
-    unlooked = sum(1 for message in messages
-                   if message.no_model or message.unknown or message.refused)
-    low = counts[p.OFG_STAT_RET_UNMAPPED]
-    expected[p.OFG_STAT_RET_UNMAPPED] = Expected(low, low + unlooked)
 
     sides = {DEC_BUY: [0, 0], DEC_SELL: [0, 0], DEC_NONE: [0, 0]}
     early = [0, 0]

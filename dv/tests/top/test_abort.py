@@ -3,18 +3,21 @@
 # Aborts against decisions taken, back-to-back triggers
 # ============================================================================
 
+import random
+
 import cocotb
 from cocotb.triggers import ClockCycles
 
 from ofgmodel import params as p
-from ofgmodel.ensemble import random_ensemble
+from ofgmodel.ensemble import GROUPS, Ensemble, Tree, shape_trees
 from ofgmodel.feed import Quote, build_body, build_payload
-from ofgmodel.profile import MessageType, field_entry
 from ofgmodel.frames import truncated, udp_frame, with_fcs
+from ofgmodel.image import Placement, build_image, group_records
+from ofgmodel.profile import MessageType, derived_entry, field_entry
 from ofgmodel.profiles import BYTE_QUANTIZER, all_buy_profile
 from ofgtb import Testbench
-from tbx_host import counter_delta, engine_light, read_counters
-from tbx_profiles import key_entry, make_profile
+from tbx_host import counter_delta, engine_light, open_groups, read_counters
+from tbx_profiles import KEY_WIDTH, key_entry, make_profile
 
 KEYS = [0x00B0_0000 + index for index in range(6)]
 LONG_BODY = 600
@@ -106,53 +109,102 @@ async def test_early_buy_then_frame_cut(dut):
 # ============================================================================
 # Back-to-back triggers
 # ============================================================================
-EARLY_FEATURE = 0
-LATE_FEATURE = 1
+QUICK_FEATURE = 0
+SLOW_FEATURE = 1
+QUICK_HEAPS = (1, 2, 4, 8)
+SLOW_SPINE = (3, 7, 15)
+SPINE_AT = 32
 LATE_AT = range(20, 28)
 QUICK_CODE = 0x61
+QUICK_LENGTH = 16
+LAST_SIZE = 1
+SLOW_QUANTIZER = (-100, 0)
+RIGHT = 228
+LEFT = 28
 
 
-def late_feature_profile(seed):
+def paired_lanes_ensemble(seed):
+    """Depth-4 trees whose left spine tests the quick feature and every other
+    node the slow one, all thresholds 0. A message with both values high exits
+    on the root and the right spine, and one with a low quick value exits on
+    the left spine alone."""
+    rng = random.Random(seed)
+    trees = []
+    for _tree in range(shape_trees(0)):
+        features = [0] + [QUICK_FEATURE if heap in QUICK_HEAPS else SLOW_FEATURE
+                          for heap in range(1, 16)]
+        leaves = [rng.randint(-2000, 2000) for _ in range(16)]
+        trees.append(Tree(4, features, [0] * 16, leaves))
+    return Ensemble(0, trees)
+
+
+def paired_lanes_placement(ensemble):
+    """The right spines take the second slot of lanes 0 to 23, and each lane
+    holds one left-spine record behind the slow run."""
+    placement = Placement()
+    for group in range(GROUPS):
+        by_feature = group_records(ensemble, group)
+        slow = by_feature[SLOW_FEATURE]
+        spine = [record for record in slow if record[0] & 0xF in SLOW_SPINE]
+        others = [record for record in slow if record[0] & 0xF not in SLOW_SPINE]
+        quick = by_feature[QUICK_FEATURE]
+        placement.directory[(SLOW_FEATURE, group)] = (0, len(slow))
+        placement.directory[(QUICK_FEATURE, group)] = (len(slow), len(quick))
+        slow_order = others[:SPINE_AT] + spine + others[SPINE_AT:]
+        placement.lists[group] = ([(SLOW_FEATURE, *record) for record in slow_order]
+                                  + [(QUICK_FEATURE, *record) for record in quick])
+    return placement
+
+
+def paired_lanes_profile(seed):
     """Early decision off, so a message is decided when its last tree exits.
-    Each slow type lands its second feature at its last byte, one type per
-    byte alignment, and the quick type lands both features in its first
-    word, so the quick message that follows is decided close to the slow one."""
-    types = [MessageType(QUICK_CODE, [key_entry(1), field_entry(5, 1, feature=EARLY_FEATURE),
-                                      field_entry(6, 1, feature=LATE_FEATURE)])]
+    A slow type ends with its key, one type per byte alignment, and takes the
+    slow feature from the derived last size, which stays 0 because no type has
+    a size field. Its derived beat lands after the quick message behind it has
+    started, and the quick type decides on its quick field alone."""
+    types = [MessageType(QUICK_CODE, [key_entry(1), field_entry(5, 1, feature=QUICK_FEATURE),
+                                      field_entry(QUICK_LENGTH - 1, 1, feature=SLOW_FEATURE)])]
     for index, late_at in enumerate(LATE_AT):
         types.append(MessageType(QUICK_CODE + 1 + index,
-                                 [key_entry(1), field_entry(5, 1, feature=EARLY_FEATURE),
-                                  field_entry(late_at, 1, feature=LATE_FEATURE)]))
+                                 [field_entry(5, 1, feature=QUICK_FEATURE),
+                                  key_entry(late_at + 1 - KEY_WIDTH),
+                                  derived_entry(LAST_SIZE, SLOW_FEATURE)]))
     quantizers = [(0, 0)] * 64
-    quantizers[EARLY_FEATURE] = quantizers[LATE_FEATURE] = BYTE_QUANTIZER
-    ensemble = random_ensemble(3, seed, [EARLY_FEATURE, LATE_FEATURE], thresholds=(-100, 100),
-                               leaf_range=(-2000, 2000))
-    return make_profile(ensemble, types, quantizers)
+    quantizers[QUICK_FEATURE] = BYTE_QUANTIZER
+    quantizers[SLOW_FEATURE] = SLOW_QUANTIZER
+    ensemble = paired_lanes_ensemble(seed)
+    return make_profile(ensemble, types, quantizers), paired_lanes_placement(ensemble)
 
 
 @cocotb.test(timeout_time=8, timeout_unit="ms")
 async def test_back_to_back_triggers(dut):
-    """A slow message decided at its last byte and a quick one right behind it
-    are decided in the same or adjacent cycles, over every byte alignment of
-    the late field. With tready high no trigger is suppressed as output busy;
+    """A slow message decided on its derived beat and a quick one right behind
+    it are decided in adjacent cycles, over every byte alignment of the slow
+    message's key. With tready high no trigger is suppressed as output busy;
     with tready held low the decisions behind the presented trigger are
     suppressed as output busy and nothing else is lost."""
     tb = Testbench(dut, seed=1314, watchdog=300_000)
     await tb.start()
-    profile = late_feature_profile(1314)
-    await engine_light(tb, profile, KEYS)
+    profile, placement = paired_lanes_profile(1314)
+    image, _placement = build_image(profile, placement=placement)
+    await tb.load(0, image=image)
+    await open_groups(tb, range(len(KEYS)))
+    for slot, key in enumerate(KEYS):
+        await tb.inst_map(key, slot + 1, slot)
+    await tb.commit(0)
     await good_datagrams(tb, profile, 0x10, 1)
     await tb.check_deferred()
 
-    def body(type_index, length):
-        return build_body(tb.rng, profile, type_index, length, Quote(tb.rng.choice(KEYS)),
-                          tb.model.feed)
+    def body(type_index, length, quick, slow):
+        quote = Quote(tb.rng.choice(KEYS), fill={QUICK_FEATURE: quick, SLOW_FEATURE: slow})
+        return build_body(tb.rng, profile, type_index, length, quote, tb.model.feed)
 
     before = await read_counters(tb, [16, 21])
     seq = 0x100
     for _round in range(4):
         for index, late_at in enumerate(LATE_AT):
-            bodies = [body(index + 1, late_at + 1), body(0, 7)] * 3
+            bodies = [body(index + 1, late_at + 1, RIGHT, 0),
+                      body(0, QUICK_LENGTH, LEFT, tb.rng.getrandbits(8))] * 3
             tb.send(tb.datagram(seq, bodies))
             seq += len(bodies)
             await tb.traffic_idle(40)

@@ -11,9 +11,10 @@ from cocotb.triggers import ClockCycles
 from ofgmodel import host
 from ofgmodel import params as p
 from ofgmodel.corrupt import bad_images
-from ofgmodel.image import build_image
+from ofgmodel.image import build_image, image_crc
 from ofgmodel.profiles import all_buy_profile
 from ofgtb import Testbench
+from tbx_host import load_address, open_groups
 
 KEYS = [0x0007_0000 + index for index in range(6)]
 LONG_RUN = os.environ.get("OFG_LONG", "0") == "1"
@@ -159,4 +160,79 @@ async def test_credit_exhaustion_then_halt(dut):
     count, _resp = await tb.read(p.OFG_REG_STATUS_CNT)
     assert count == 0 and not tb.statuses, f"{count} status words left, eng_halt writes none"
     await tb.drain()
+    await tb.finish()
+
+
+# ============================================================================
+# Commands queued behind a busy unit
+# ============================================================================
+QUEUE_KEY = 0x0007_0100
+QUEUE_SLOT = 9
+QUEUE_GROUP = 5
+
+
+async def read_statuses(tb, tags, cycles=20_000):
+    """Every status word popped until each tag has been seen, in arrival order."""
+    seen = []
+    for _ in range(cycles // 16):
+        word, _resp = await tb.read(p.OFG_REG_STATUS)
+        status = host.Status.decode(word)
+        if status.valid:
+            seen.append(status)
+        elif set(tags) <= {status.tag for status in seen}:
+            break
+        else:
+            await ClockCycles(tb.dut.clk, 8)
+    return seen
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_commands_behind_busy_unit(dut):
+    tb = Testbench(dut, seed=55)
+    await tb.start()
+    first = all_buy_profile(3, seed=55)
+    second = all_buy_profile(3, seed=56)
+    await open_groups(tb, [])
+
+    # two loads and a commit for the model unit, then a map edit and a regulator
+    expected = {}
+    load_tags = []
+    model = tb.model
+    for bank, profile in ((0, first), (1, second)):
+        image, _placement = build_image(profile)
+        address = load_address(tb)
+        tb.ram.write(address, image)
+        tag = tb.next_tag()
+        load_tags.append(tag)
+        expected[tag] = (p.OFG_OP_MDL_LOAD, model.load(bank, image, len(image), image_crc(image)))
+        await tb.doorbell(host.mdl_load(tag, bank, address, len(image), image_crc(image)))
+    commit_tag = tb.next_tag()
+    assert model.commit(1, commit_tag, None, True) is None, "setup: commit not armed"
+    await tb.doorbell(host.mdl_commit(commit_tag, 1, None, True))
+    tag = tb.next_tag()
+    expected[tag] = (p.OFG_OP_INST_MAP, model.inst_map(QUEUE_KEY, QUEUE_SLOT, QUEUE_GROUP, True,
+                                                       True))
+    await tb.doorbell(host.inst_map(tag, QUEUE_KEY, QUEUE_SLOT, QUEUE_GROUP))
+    tag = tb.next_tag()
+    expected[tag] = (p.OFG_OP_REG_SET, model.reg_set(QUEUE_GROUP, 16, 1, 1))
+    await tb.doorbell(host.reg_set(tag, QUEUE_GROUP, 16, 1, 1))
+
+    # one status per command, the other units ahead of the second load
+    seen = await read_statuses(tb, expected)
+    tb.log.info("statuses in arrival order: %s",
+                ", ".join(f"tag {status.tag} op {status.op} code {status.code:#04x}"
+                          for status in seen))
+    got = {}
+    for status in seen:
+        assert status.tag not in got, f"second status for tag {status.tag}"
+        got[status.tag] = (status.op, status.code)
+    assert got == expected, f"statuses {got}, expected {expected}"
+    assert seen[-1].tag == load_tags[1], "map edit or reg_set held behind the second load"
+
+    # the commit switches to the second bank, and its messages use the new map entry
+    tb.send(tb.datagram(0x700, tb.bodies(second, [QUEUE_KEY] * 8)))
+    await tb.drain()
+    await tb.check_deferred()
+    assert all(message.epoch == 1 and message.slot == QUEUE_SLOT for message in tb.board.order)
+    assert len(tb.board.triggers) == 8, f"{len(tb.board.triggers)} triggers for 8 buys"
     await tb.finish()

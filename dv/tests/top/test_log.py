@@ -12,7 +12,7 @@ from ofgmodel.profiles import standard_profile
 from ofgmodel.stats import early_bounds, log_fields
 from ofgtb import Testbench
 from tbx_host import (WriteErrors, counter_delta, engine_light, first_switch, irq_status,
-                      read_counters)
+                      open_groups, read_counters)
 
 KEYS = [0x00C8_0000 + index for index in range(8)]
 UNMAPPED = [0x0DEA_0000 + index for index in range(3)]
@@ -272,4 +272,61 @@ async def test_log_during_image_load(dut):
     await tb.check_deferred()
     await host.collect()
     check_records(tb, host, tb.board.order[host.first:])
+    await tb.finish()
+
+
+# ============================================================================
+# Messages that look no key up
+# ============================================================================
+UNKNOWN_CODE = 0x7E
+REFUSED_LENGTH = 8
+
+
+def unlooked_bodies(tb, profile, kind, count):
+    """Bodies of one kind that end without a map lookup: no bank, unknown type,
+    or refused by the length checks with the key bytes inside the body."""
+    if kind == "unknown":
+        return [bytes([UNKNOWN_CODE]) + bytes(tb.rng.getrandbits(8) for _ in range(31))
+                for _ in range(count)]
+    if kind == "refused":
+        return [body[:REFUSED_LENGTH] for body in tb.bodies(profile, KEYS[:count])]
+    return tb.bodies(profile, UNMAPPED * 3)[:count]
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_log_messages_without_lookup(dut):
+    """Every context first carries a mapped message, then one that is never
+    mapped, so the record of the second must not keep the first one's slot."""
+    tb = Testbench(dut, seed=1506, watchdog=300_000)
+    await tb.start()
+    host = LogHost(tb, LOG_BASE + 0xC000, 256)
+    await host.start()
+    profile = standard_profile(1, 1506, early=True)
+
+    # no active bank yet
+    await tb.load(0, profile)
+    tb.send(tb.datagram(0x100, tb.bodies(profile, KEYS[:6])))
+    await tb.drain(100)
+    await open_groups(tb, range(len(KEYS)))
+    for slot, key in enumerate(KEYS):
+        await tb.inst_map(key, slot + 1, slot)
+    await tb.commit(0)
+    await first_switch(tb, profile, KEYS)
+
+    seq = 0x200
+    for kind in ("unknown", "refused", "unmapped", "unknown", "refused"):
+        bodies = tb.bodies(profile, KEYS) + unlooked_bodies(tb, profile, kind, len(KEYS))
+        tb.send(tb.datagram(seq, bodies))
+        seq += len(bodies)
+        await tb.traffic_idle(60)
+    await tb.drain(200)
+    await tb.check_deferred()
+    await host.collect()
+    logged = tb.board.order[host.first:]
+    kinds = {"no bank": sum(message.no_model for message in logged),
+             "unknown": sum(message.unknown for message in logged),
+             "refused": sum(message.refused for message in logged)}
+    tb.log.info("%d records, %s", len(host.records), kinds)
+    assert all(kinds.values()), f"stimulus lacks a kind: {kinds}"
+    check_records(tb, host, logged)
     await tb.finish()

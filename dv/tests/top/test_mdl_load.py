@@ -4,6 +4,7 @@
 # ============================================================================
 
 import struct
+from dataclasses import replace
 
 import cocotb
 from cocotb.triggers import RisingEdge
@@ -14,8 +15,9 @@ from ofgmodel.corrupt import bad_images
 from ofgmodel.ensemble import dealt_ensemble, even_deal
 from ofgmodel.feed import FeedConfig, build_payload
 from ofgmodel.frames import udp_frame, with_fcs
-from ofgmodel.image import build_image, image_crc, record_offset
-from ofgmodel.profile import MessageType
+from ofgmodel.image import build_image, encode_entry, image_crc, load_code, record_offset
+from ofgmodel.profile import (KIND_CONST, KIND_DERIVED, KIND_FIELD, ROLE_KEY, ROLE_PRICE,
+                              TEMPLATE_ENTRIES, MessageType)
 from ofgmodel.profiles import BYTE_QUANTIZER, all_buy_profile, throughput_profile
 from ofgtb import Testbench
 from tbx_host import (DECERR, SLVERR, ErrorWindow, bank_flags, counter_delta, engine_light,
@@ -301,4 +303,75 @@ async def test_load_missing_node(dut):
     tb.send(tb.datagram(0x300, tb.bodies(pruned, KEYS * 2)))
     await tb.drain()
     await tb.check_deferred()
+    await tb.finish()
+
+
+# ============================================================================
+# Derived template entries
+# ============================================================================
+def with_template(image, type_index, entries):
+    data = bytearray(image)
+    base = p.OFG_IMG_TEMPLATE + type_index * 4 * TEMPLATE_ENTRIES
+    for position, entry in enumerate(entries):
+        struct.pack_into("<I", data, base + 4 * position, encode_entry(entry))
+    return bytes(data)
+
+
+def derived_faults(profile):
+    """(name, entries) of one template, each breaking one derived-entry rule."""
+    entries = profile.types[0].entries
+
+    def derived(select):
+        return next(index for index, entry in enumerate(entries)
+                    if entry.kind == KIND_DERIVED and entry.arg == select)
+
+    def role(wanted):
+        return next(index for index, entry in enumerate(entries)
+                    if entry.kind == KIND_FIELD and entry.role == wanted)
+
+    def changed(*edits):
+        copy = list(entries)
+        for index, entry in edits:
+            copy[index] = entry
+        return copy
+
+    key = role(ROLE_KEY)
+    price = role(ROLE_PRICE)
+    no_key = replace(entries[key], role=0, land=True)
+    no_price = replace(entries[price], role=0)
+
+    def constant(select):
+        return derived(select), replace(entries[derived(select)], kind=KIND_CONST, arg=0)
+    return [
+        ("select_twice", changed((derived(1), replace(entries[derived(1)], arg=0)))),
+        ("derived_without_key", changed((key, no_key))),
+        ("price_difference_without_price", changed((price, no_price), constant(4))),
+        ("ewma_difference_without_price", changed((price, no_price), constant(3))),
+    ]
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_load_derived_entry_errors(dut):
+    tb = Testbench(dut, seed=458, watchdog=100_000)
+    await tb.start()
+    profile = all_buy_profile(3, seed=458)
+    image, _placement = build_image(profile)
+
+    # each fault refused with the template code, and the bank left unclean
+    for name, entries in derived_faults(profile):
+        fault = with_template(image, 0, entries)
+        assert load_code(fault) == p.OFG_LD_TEMPLATE, f"{name}: not a template fault"
+        status = await tb.load(1, image=fault)
+        flags = await bank_flags(tb, 1)
+        tb.log.info("%-32s status %#04x, bank 1 clean=%d", name, status.code, flags.clean)
+        assert not flags.clean, f"{name}: bank 1 clean"
+
+    # a derived entry ahead of the key field is legal
+    entries = list(profile.types[0].entries)
+    first = next(index for index, entry in enumerate(entries) if entry.kind == KIND_DERIVED)
+    entries.insert(0, entries.pop(first))
+    moved = with_template(image, 0, entries)
+    assert load_code(moved) == p.OFG_ST_OK
+    await tb.load(1, image=moved)
+    assert (await bank_flags(tb, 1)).clean, "derived entry ahead of the key: bank 1 not clean"
     await tb.finish()

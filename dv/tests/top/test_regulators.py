@@ -7,7 +7,9 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from ofgmodel.profiles import all_buy_profile
+from ofgmodel.regulator import TokenBucket
 from ofgtb import Testbench
+from tbx_host import counter_delta, read_counters
 
 SWEEP = [(1, 1, 5), (2, 2, 10), (4, 4, 20), (8, 8, 40), (16, 16, 80),
          (1, 1, 2), (2, 2, 4), (4, 4, 8), (8, 8, 16), (16, 16, 32)]
@@ -115,4 +117,81 @@ async def test_sigma_closed_while_presented(dut):
     late = [entry.trigger for entry in tb.board.triggers.values()
             if entry.trigger.valid_cycle > closed + 2]
     assert not late, f"closed group sent {len(late)} triggers, first {late[0]}"
+    await tb.finish()
+
+
+# ============================================================================
+# Global and group buckets taken apart
+# ============================================================================
+GLOBAL = 64
+TOKEN_KEYS = (KEY_BASE + 0x40, KEY_BASE + 0x41)
+TOKEN_SLOTS = (21, 22)
+TOKEN_COUNTERS = (16, 18, 19, 20, 21, 22)
+
+
+async def filled(tb, buckets, sigmas):
+    """Fill each bucket to sigma at rho 1/1, then stop its refill with rho 0."""
+    for index, sigma in sigmas.items():
+        await tb.reg_set(index, sigma, 1, 1)
+        buckets[index].set(sigma, 1, 1)
+    await ClockCycles(tb.dut.clk, max(sigmas.values()) + 16)
+    for index, sigma in sigmas.items():
+        for _ in range(sigma):
+            buckets[index].tick()
+        await tb.reg_set(index, sigma, 0, 1)
+        buckets[index].set(sigma, 0, 1)
+
+
+def admitted(buckets, groups):
+    """Triggers and suppressions per reason for buys offered in this order."""
+    outcome = {16: 0, 19: 0, 20: 0}
+    for group in groups:
+        if buckets[group].tokens == 0:
+            outcome[19] += 1
+        elif buckets[GLOBAL].tokens == 0:
+            outcome[20] += 1
+        else:
+            buckets[group].take()
+            buckets[GLOBAL].take()
+            outcome[16] += 1
+    return outcome
+
+
+async def token_phase(tb, profile, buckets, seq, groups):
+    before = await read_counters(tb, TOKEN_COUNTERS)
+    expected = admitted(buckets, groups)
+    for group in groups:
+        tb.send(tb.datagram(seq, tb.bodies(profile, [TOKEN_KEYS[group]])))
+        seq += 1
+        await tb.traffic_idle(60)
+    await tb.drain(200)
+    delta = counter_delta(before, await read_counters(tb, TOKEN_COUNTERS))
+    seen = {index: delta[index] for index in expected}
+    tb.log.info("buys in groups %s: triggers and suppressions %s, expected %s", groups, seen,
+                expected)
+    assert seen == expected, f"triggers, no group token, no global token {seen}, " \
+                             f"expected {expected}"
+    others = {index: delta[index] for index in (18, 21, 22) if delta[index]}
+    assert not others, f"suppressions for other reasons: {others}"
+    return seq
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_global_and_group_tokens(dut):
+    tb = Testbench(dut, seed=35, strict=False)
+    await tb.start()
+    profile = all_buy_profile(3, seed=35)
+    await tb.load(0, profile)
+    for group, key in enumerate(TOKEN_KEYS):
+        await tb.inst_map(key, TOKEN_SLOTS[group], group)
+    await tb.commit(0)
+    buckets = {index: TokenBucket() for index in (0, 1, GLOBAL)}
+
+    # a tight global bucket stops buys that their group would pass
+    await filled(tb, buckets, {GLOBAL: 2, 0: 8, 1: 8})
+    seq = await token_phase(tb, profile, buckets, 0x5000, [0] * 5)
+
+    # spending group 0 leaves group 1 its own tokens
+    await filled(tb, buckets, {GLOBAL: 8, 0: 3, 1: 3})
+    await token_phase(tb, profile, buckets, seq, [0] * 4 + [1])
     await tb.finish()
