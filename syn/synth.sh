@@ -54,6 +54,13 @@ done
 sources=$("$root/syn/file_list.sh" "$top" | tr '\n' ' ')
 slang_args="-DSYNTHESIS -I $root/rtl/include --ignore-assertions --keep-hierarchy --top $top"
 
+# Top parameters come in name and value pairs, as OFG_PARAMS in the layout
+# config, so a unit can be synthesized at reduced size.
+read -r -a top_params <<<"${OFG_PARAMS:-}"
+for ((index = 0; index + 1 < ${#top_params[@]}; index += 2)); do
+  slang_args+=" -G ${top_params[index]}=${top_params[index + 1]}"
+done
+
 # ----------------------------------------------------------------------------
 # Elaboration
 # ----------------------------------------------------------------------------
