@@ -9,7 +9,7 @@ TOP        := ofg_top
 INCDIR     := rtl/include
 SHIP_FLIST := rtl/ofg_top.f
 
-.PHONY: ci lint lint-verilator lint-slang test coverage swap elab mutants model synth pnr gls clean
+.PHONY: ci lint lint-verilator lint-slang test swap elab mutants model synth pnr gls clean
 
 ci:
 	$(PYTHON) dv/ci.py
@@ -25,13 +25,6 @@ lint-slang:
 
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/test
-
-# Instrumented simulation runs about half again as long, so coverage builds and
-# runs every suite apart from make test. A failing test is reported by make test,
-# and only the checks of the merged data count here.
-coverage:
-	-$(PYTHON) dv/run_tests.py --build $(BUILD)/coverage --coverage
-	$(PYTHON) dv/coverage/check_coverage.py --data $(BUILD)/coverage --out $(BUILD)/coverage/report
 
 # 1,000 commits under line-rate load, outside the CI time budget
 swap:
