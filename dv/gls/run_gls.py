@@ -177,10 +177,16 @@ def prepare_netlist(unit, out_dir, reuse):
     """Synthesize the unit (unless reused), then write the renamed netlist and its wrapper."""
     netlist = out_dir / f"{unit}.v"
     if not (reuse and netlist.exists()):
+        # The netlist is written before the timing and array reports, so a
+        # report that fails its own checks does not stop the simulation.
+        netlist.unlink(missing_ok=True)
         env = dict(os.environ, OFG_PARAMS=REDUCED_PARAMS.get(unit, ""))
-        with open(out_dir.parent / f"syn-{unit}.log", "w") as log:
+        log_path = out_dir.parent / f"syn-{unit}.log"
+        with open(log_path, "w") as log:
             subprocess.run(["bash", str(ROOT / "syn/synth.sh"), str(out_dir), unit], env=env,
-                           stdout=log, stderr=subprocess.STDOUT, check=True)
+                           stdout=log, stderr=subprocess.STDOUT)
+        if not netlist.exists():
+            raise RuntimeError(f"synthesis wrote no netlist, see {log_path}")
     text = netlist.read_text()
     ports = netlist_ports(text, unit)
     renamed = out_dir / f"{unit}_netlist.v"
@@ -198,7 +204,7 @@ def reset_check(unit, build, reuse):
     out_dir.mkdir(parents=True, exist_ok=True)
     try:
         ports, sources = prepare_netlist(unit, out_dir, reuse)
-    except (subprocess.CalledProcessError, RuntimeError, OSError) as error:
+    except (RuntimeError, OSError) as error:
         return False, f"no netlist: {error}"
 
     names = {name for _d, name, _w, _s in ports if _d == "output"}
