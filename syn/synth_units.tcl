@@ -75,30 +75,6 @@ proc boundary_loads {instance object} {
   return $loads
 }
 
-# Every pin of the worst path through a pin carries that path's slack, so the
-# endpoint is found by following fanout of equal slack.
-proc endpoint_of {pin slack} {
-  for {set step 0} {$step < 100000} {incr step} {
-    set next ""
-    foreach vertex [$pin vertices] {
-      set iterator [$vertex out_edge_iterator]
-      while {$next eq "" && [$iterator has_next]} {
-        set to [[$iterator next] to_pin]
-        set to_slack [get_property $to slack_max]
-        if {$to_slack ne "INF" && abs($to_slack - $slack) < 0.05} {
-          set next $to
-        }
-      }
-      $iterator finish
-    }
-    if {$next eq ""} {
-      return $pin
-    }
-    set pin $next
-  }
-  return $pin
-}
-
 proc path_row {path} {
   return [list [format %.1f [get_property $path slack]] \
     [get_full_name [get_property $path startpoint]] \
@@ -122,14 +98,24 @@ proc entering_row {instance object label} {
     return [list none - -]
   }
 
+  # The search for the full path starts from one flop or port, so it stays in
+  # that cone.
   set path [sta::vertex_worst_slack_path [lindex [$worst_pin vertices] 0] max]
   set start [[$path start_path] pin]
-  set end [endpoint_of $worst_pin $worst]
-  if {$worst < 0} {
-    puts "unit $label: worst setup path entering through [get_full_name $worst_pin]"
-    report_checks -path_delay max -to $end -fields {fanout slew cap} -digits 1
+  if {[$start is_top_level_port]} {
+    set from [get_ports [get_full_name $start]]
+  } else {
+    set from [$start instance]
   }
-  return [list [format %.1f $worst] [get_full_name $start] [get_full_name $end]]
+  set row [list [format %.1f $worst] [get_full_name $start] [get_full_name $worst_pin]]
+  foreach path [find_timing_paths -path_delay max -from $from -through $worst_pin -group_path_count 1] {
+    set row [path_row $path]
+    if {$worst < 0} {
+      puts "unit $label: worst setup path entering through [get_full_name $worst_pin]"
+      sta::report_path_ends [list $path]
+    }
+  }
+  return $row
 }
 
 proc hold_row {cells} {
