@@ -91,6 +91,11 @@ class Bench:
         self.driven = {}
         self.handles = {}
         self.pw_beats = deque()
+        # the loader holds a node beat while fsb is not ready, so cmp can see
+        # it in several cycles; the hold draws come from their own generator
+        self.pw_rng = random.Random(seed + 1)
+        self.pw_shown = 0
+        self.pw_stay = 1
         self.waiting = deque()
         self.active = deque()  # messages in allocation order
         self.ctx_msg = [None] * CTX
@@ -317,7 +322,12 @@ class Bench:
 
         if beat is not None:
             assert int(dut.cmp_pw_ready.value) == 1, f"cycle {cycle}: node write refused"
-            self.pw_beats.popleft()
+            if self.pw_shown == 0:
+                self.pw_stay = self.pw_rng.choice((1, 1, 1, 2, 3))
+            self.pw_shown += 1
+            if self.pw_shown == self.pw_stay:
+                self.pw_beats.popleft()
+                self.pw_shown = 0
 
         ready = int(dut.cmp_fsb_ready.value)
         if not ready:

@@ -149,6 +149,7 @@ class Bench:
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
+        self.pw_rng = random.Random(seed + 1)
         self.ready_prob = 1.0
         self.edge = 0
         self.owner = {}
@@ -263,8 +264,11 @@ class Bench:
                 dut.mdl_pw_bank.value = bank
                 dut.mdl_pw_addr.value = feature
                 dut.mdl_pw_data.value = (offset & MASK64) | (shift << 64)
-                # the beat stays on the bus until a cycle in which ist is ready
+                # The beat stays on the bus until a cycle in which ist is ready,
+                # and the loader can hold it longer while msg is not ready.
                 while not int(dut.ist_pw_ready.value):
+                    await FallingEdge(dut.clk)
+                for _ in range(self.pw_rng.choice((0, 0, 0, 1, 2))):
                     await FallingEdge(dut.clk)
         await FallingEdge(dut.clk)
         dut.mdl_pw_valid.value = 0
