@@ -112,13 +112,19 @@ def exclude(lines, branches):
             continue
         source = (ROOT / path).read_text().splitlines() if (ROOT / path).exists() else []
         numbers = {i + 1 for i, code in enumerate(source) if text in code}
+        if kind == "function":
+            # a constant function is run by the compiler, never by the simulation
+            for first in list(numbers):
+                last = next((i for i in range(first, len(source))
+                             if "endfunction" in source[i]), first)
+                numbers |= set(range(first, last + 1))
         hit = False
         for number in numbers:
-            if kind == "line" and number in lines.get(path, {}):
+            if kind in ("line", "function") and number in lines.get(path, {}):
                 del lines[path][number]
                 hit = True
             for key in [k for k in branches.get(path, {}) if k[0] == number]:
-                if kind == "line" or key[2] == kind:
+                if kind in ("line", "function") or key[2] == kind:
                     del branches[path][key]
                     hit = True
         if not hit:

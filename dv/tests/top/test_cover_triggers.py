@@ -6,6 +6,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
+from ofgmodel import host
 from ofgmodel import params as p
 from ofgmodel.profiles import all_buy_profile
 from ofgtb import Testbench
@@ -67,21 +68,30 @@ async def test_table_full(dut):
 # ----------------------------------------------------------------------------
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def test_halt_sweep_over_frame_end(dut):
-    """eng_halt written at every cycle around a frame's end, so halt meets its frame-end beat."""
+    """eng_halt written at every cycle from a frame's first trigger past its frame-end beat."""
     tb = Testbench(dut, seed=72, strict=False)
     await tb.start()
     profile = all_buy_profile(0, seed=72)
     await tb.engine_with(profile, KEYS)
 
+    # the same bodies every time, so only the halt moves against the frame end
+    bodies = tb.bodies(profile, KEYS)
     seq = 0x5000
-    for offset in range(32):
+    for offset in range(24):
+        # the descriptor is staged first, so the halt acts one register write
+        # after the chosen cycle
+        for index, word in enumerate(host.eng_halt(tb.next_tag())):
+            await tb.write(p.OFG_REG_DESC0 + 4 * index, word)
+
         first = len(tb.records)
-        tb.send(tb.datagram(seq, tb.bodies(profile, KEYS)))
+        tb.send(tb.datagram(seq, bodies))
         seq += len(KEYS)
-        await tb.wait_until(lambda: tb.xgmii.empty() and not tb.xgmii.active, 3000, "frame sent")
+        await tb.wait_until(lambda: len(tb.records) > first, 3000, "first trigger")
         await ClockCycles(dut.clk, offset)
-        await tb.halt()
+        tb.model.halt()
+        await tb.write(p.OFG_REG_DOORBELL, 1)
         halted_at = tb.cycle
+        tb.board.halted(halted_at)
         await tb.drain(200)
 
         # a confirm leaves only when it was presented before the halt acted
