@@ -1,0 +1,90 @@
+# ============================================================================
+# test_cover_host.py
+# Host ports held: log FIFO full, sixteen image reads in flight
+# ============================================================================
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from ofgmodel import params as p
+from ofgmodel.profiles import all_buy_profile
+from ofgtb import Testbench
+from tbx_host import counter_delta, read_counters
+from test_log import LOG_BASE, LOG_COUNTERS, LogHost, check_records, mixed_datagram, mixed_engine
+
+FIFO_RECORDS = 128
+DATAGRAMS = 5
+MESSAGES = 40
+READ_STALL = 400
+KEYS = [0x000D_0000 + index for index in range(4)]
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_log_fifo_full(dut):
+    """With W held low the record FIFO fills, later records are dropped as FIFO
+    full while the feed runs on, and the first record after the stall carries
+    the gap bit."""
+    tb = Testbench(dut, seed=1601, watchdog=400_000)
+    await tb.start()
+    profile = await mixed_engine(tb, 1601)
+    host = LogHost(tb, LOG_BASE + 0x4_0000, 1024)
+    await host.start()
+    before = await read_counters(tb, LOG_COUNTERS + [6])
+
+    # stalled write data channel
+    tb.ram.write_if.w_channel.pause = True
+    seq = 0x900
+    for _ in range(DATAGRAMS):
+        tb.send(mixed_datagram(tb, profile, seq, MESSAGES))
+        seq += MESSAGES
+    await tb.drain(200)
+    total = len(tb.board.order) - host.first
+    stalled = counter_delta(before, await read_counters(tb, LOG_COUNTERS + [6]))
+    tb.log.info("stalled: %d messages, counters %s", total, stalled)
+    assert stalled[6] == 0, f"{stalled[6]} datagrams dropped by admission"
+    assert total > FIFO_RECORDS, f"only {total} messages"
+    assert stalled[p.OFG_STAT_LOG_WRITTEN] == 0, "records written while W was held"
+    assert stalled[p.OFG_STAT_LOG_RING_FULL] == 0, "ring-full drops in a ring of 1,024"
+    dropped = stalled[p.OFG_STAT_LOG_FIFO_FULL]
+    kept = total - dropped
+    assert kept >= FIFO_RECORDS, f"{kept} records kept, the FIFO holds {FIFO_RECORDS}"
+
+    # the stall ends, the kept records land and the next one says records were lost
+    tb.ram.write_if.w_channel.pause = False
+    await tb.drain(200)
+    first = len(tb.board.order)
+    tb.send(mixed_datagram(tb, profile, seq, 4))
+    await tb.drain(200)
+    await host.collect()
+    messages = tb.board.order[host.first:host.first + kept] + tb.board.order[first:]
+    check_records(tb, host, messages, gaps=(kept,))
+    after = counter_delta(before, await read_counters(tb, LOG_COUNTERS + [6]))
+    assert after[p.OFG_STAT_LOG_FIFO_FULL] == dropped, "drops after the stall ended"
+    await tb.finish()
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_image_reads_held(dut):
+    """R held low at the start of a load, so the reader reaches its limit of
+    sixteen bursts in flight, and the image still loads and scores exactly."""
+    tb = Testbench(dut, seed=1602)
+    await tb.start()
+    profile = all_buy_profile(2, seed=1602)
+
+    # the memory model takes up to 16 read addresses while it sends no data
+    tb.ram.read_if.ar_channel.queue_occupancy_limit = 16
+    tb.ram.read_if.r_channel.pause = True
+    load = cocotb.start_soon(tb.load(0, profile))
+    await ClockCycles(dut.clk, READ_STALL)
+    tb.ram.read_if.r_channel.pause = False
+    status = await load
+    assert status.code == p.OFG_ST_OK, f"load status {status.code:#04x}"
+
+    await tb.open_regulators(list(range(len(KEYS))) + [64])
+    for slot, key in enumerate(KEYS):
+        await tb.inst_map(key, slot + 1, slot)
+    await tb.commit(0)
+    tb.send(tb.datagram(0x700, tb.bodies(profile, KEYS * 3)))
+    await tb.drain()
+    assert len(tb.board.triggers) == 3 * len(KEYS), f"{len(tb.board.triggers)} triggers"
+    await tb.finish()
