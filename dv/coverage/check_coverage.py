@@ -111,7 +111,12 @@ def exclude(lines, branches):
             branches.pop(path, None)
             continue
         source = (ROOT / path).read_text().splitlines() if (ROOT / path).exists() else []
-        numbers = {i + 1 for i, code in enumerate(source) if text in code}
+        # a text of several lines joined by \n matches those lines in a row
+        parts = text.split("\\n")
+        numbers = set()
+        for start in range(len(source) - len(parts) + 1):
+            if all(part in source[start + k] for k, part in enumerate(parts)):
+                numbers |= {start + k + 1 for k in range(len(parts))}
         if kind == "function":
             # a constant function is run by the compiler, never by the simulation
             for first in list(numbers):
