@@ -88,3 +88,20 @@ async def test_image_reads_held(dut):
     await tb.drain()
     assert len(tb.board.triggers) == 3 * len(KEYS), f"{len(tb.board.triggers)} triggers"
     await tb.finish()
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_unknown_opcodes(dut):
+    """Opcodes outside 1 to 9 are answered BAD_OPCODE with the opcode byte as detail."""
+    tb = Testbench(dut, seed=1603)
+    await tb.start()
+    for opcode in (0x00, 0x0A, 0x0F, 0x5A, 0xFF):
+        tag = tb.next_tag()
+        words = [opcode << p.OFG_CMD_OP_LSB | tag << p.OFG_CMD_TAG_LSB] + [0] * 7
+        response = await tb.doorbell(words)
+        assert response == 0, f"opcode {opcode:#04x}: doorbell bresp {response}"
+        status = await tb.wait_status(tag)
+        seen = (status.op, status.code, status.detail)
+        assert seen == (opcode & 0xF, p.OFG_ST_BAD_OPCODE, opcode), \
+            f"opcode {opcode:#04x}: status (op, code, detail) {seen}"
+    await tb.finish()
