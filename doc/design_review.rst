@@ -241,9 +241,8 @@ findings are listed in the table, numbered after those of section 2.
      - Medium
      - The output stage counts as empty when its trigger completes its
        handshake in the same cycle.
-     - ``trg.test_trg::test_back_to_back`` (pass) and
-       ``top.test_abort::test_back_to_back_triggers`` (known issue, its
-       stimulus never decides two messages in adjacent cycles)
+     - ``trg.test_trg::test_back_to_back`` and
+       ``top.test_abort::test_back_to_back_triggers``
    * - 15
      - The rule that every driving feature is delivered by every template,
        with templates of 32 entries, made a profile over all 64 features

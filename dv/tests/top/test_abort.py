@@ -9,7 +9,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from ofgmodel import params as p
-from ofgmodel.ensemble import GROUPS, Ensemble, Tree, shape_trees
+from ofgmodel.ensemble import GROUPS, Ensemble, Tree, dealt_ensemble, shape_trees
 from ofgmodel.feed import Quote, build_body, build_payload
 from ofgmodel.frames import truncated, udp_frame, with_fcs
 from ofgmodel.image import Placement, build_image, group_records
@@ -17,7 +17,7 @@ from ofgmodel.profile import MessageType, derived_entry, field_entry
 from ofgmodel.profiles import BYTE_QUANTIZER, all_buy_profile
 from ofgtb import Testbench
 from tbx_host import counter_delta, engine_light, open_groups, read_counters
-from tbx_profiles import KEY_WIDTH, key_entry, make_profile
+from tbx_profiles import KEY_WIDTH, key_entry, make_profile, tiled_fields
 
 KEYS = [0x00B0_0000 + index for index in range(6)]
 LONG_BODY = 600
@@ -103,6 +103,65 @@ async def test_early_buy_then_frame_cut(dut):
     assert message.aborted and message.decision == 0, f"model: {message}"
     assert not any(entry.trigger.seq == cut_seq for entry in tb.board.triggers.values())
     assert (delta[24], delta[25], delta[31]) == (28, 1, 1), f"retire counters {delta}"
+    await tb.finish()
+
+
+# ============================================================================
+# Early buy, then the frame ends before the key
+# ============================================================================
+LATE_KEY_AT = 120
+LATE_KEY_LENGTH = 128
+KEY_CUT = 60
+UNMAPPED_KEYS = [0x0BAD_1000 + index for index in range(2)]
+
+
+def late_key_profile(seed):
+    """Six fields near the start, the key at the end, early decision on, so
+    every message is decided buy at its first exit, long before its key."""
+    fields, _end = tiled_fields(5, [dict(width=2, feature=feature, signed=True)
+                                    for feature in range(6)])
+    message_type = MessageType(0x78, fields + [key_entry(LATE_KEY_AT)])
+    ensemble = dealt_ensemble(2, seed, lambda _g, r: [r.choice(range(6)) for _ in range(126)],
+                              thresholds=(-20000, 20000), leaf_range=(-2000, 2000))
+    profile = make_profile(ensemble, [message_type])
+    profile.early = True
+    return profile
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_early_buy_cut_before_key(dut):
+    """A message decided buy early whose frame ends before its key field ends
+    through its abort event with no key looked up. It is retired as unmapped
+    and aborted, and its buy is never admitted, while the messages ahead of it
+    keep their map results."""
+    tb = Testbench(dut, seed=1315, watchdog=300_000)
+    await tb.start()
+    profile = late_key_profile(1315)
+    await engine_light(tb, profile, KEYS)
+    before = await read_counters(tb, [16, 18, 25])
+
+    seq = 0x500
+    for index in range(12):
+        keys = [tb.rng.choice(KEYS + UNMAPPED_KEYS) for _ in range(3)] + [tb.rng.choice(KEYS)]
+        bodies = [build_body(tb.rng, profile, 0, LATE_KEY_LENGTH, Quote(key), tb.model.feed)
+                  for key in keys]
+        frame = with_fcs(udp_frame(build_payload(seq, bodies, tb.model.feed), tb.model.rx))
+        tb.send(truncated(frame, LATE_KEY_LENGTH - KEY_CUT + FCS_BYTES), lane4=index % 2 == 1)
+        seq += len(bodies)
+        await tb.traffic_idle(60)
+    await tb.drain()
+    delta = counter_delta(before, await read_counters(tb, [16, 18, 25]))
+
+    cut = [message for message in tb.board.order if message.cut_byte is not None]
+    assert len(cut) == 12 and all(message.aborted and not message.mapped for message in cut)
+    assert all(message.early_byte is not None and message.early_byte < KEY_CUT
+               for message in cut), "model: a cut message is not decided before the cut"
+    refused = [message for message in tb.board.order
+               if message.decision != 0 and not message.candidate]
+    tb.log.info("counters %s, %d decided buys refused in the model", delta, len(refused))
+    assert delta[25] == 12, f"abort counter {delta[25]}"
+    assert delta[18] == len(refused), f"unmapped or disabled counter {delta[18]}"
+    assert delta[16] == len(tb.board.triggers)
     await tb.finish()
 
 

@@ -137,9 +137,6 @@ Failing tests stay in the suite and are listed with their reasons in
 - Each comparator group updates the vectors of two contexts per cycle, the
   two oldest with records waiting in it. A lane with records of a third
   context waits until one of the two has none left in its group.
-- `top.test_abort::test_back_to_back_triggers` cannot bring two decisions into
-  adjacent cycles at the top level. The output stage rule is covered by the
-  trigger unit suite (`trg.test_trg::test_back_to_back`).
 - The largest depth-6 throughput profile uses runs of three and four nodes per
   feature and group, because runs of one or two cannot fill 126 nodes with at
   most 32 driving features.
@@ -153,7 +150,7 @@ Failing tests stay in the suite and are listed with their reasons in
   immediate twins of their properties for SymbiYosys, read at two trees of
   depth 2, but no proof was run.
 - Besides the unit testbenches of cmp, acc and ist, a small trigger unit suite
-  covers the output stage rule that the top-level stimulus cannot reach.
+  covers the output stage rule on its own.
 - CI misses its ten-minute aim. A clean-clone run of `.ci/run` with an empty
   HOME took 19 min 17 s on an 8-core machine that was also running other
   work, with the compiler cache of earlier runs: `make lint` 116 s,
@@ -163,7 +160,7 @@ Failing tests stay in the suite and are listed with their reasons in
   alone then took 289 s on the loaded machine. A run without the mutants of
   the newly enabled units took 11 min 27 s. A cold compiler cache adds the full Verilator
   builds.
-- Mutants: 30 rows over all ten units run in CI. Four survivors (M19, M23,
-  M27, M37) are listed in `dv/known_issues.txt` with the stimulus each needs,
-  M05 and M08 are waived with reasons, and M31 is proved equivalent by eqy
-  (`dv/unit/acc/csa_levels.eqy`, not re-run in CI).
+- Mutants: 30 rows over all ten units run in CI. One survivor (M37, the
+  context's mapped flag set at allocation) is listed in `dv/known_issues.txt`
+  with the stimuli tried, M05 and M08 are waived with reasons, and M31 is
+  proved equivalent by eqy (`dv/unit/acc/csa_levels.eqy`, not re-run in CI).
