@@ -88,21 +88,27 @@ which the trigger's `tvalid` rises.
 
 `make pnr` runs the flow unit by unit from `syn/pnr/config.mk` and
 `syn/pnr/constraints.sdc` (`PNR_UNITS`, `OFG_PARAMS` and `NUM_CORES` select
-units, reduced sizes and cores). The table gives the units laid out so far,
-each at full size on two cores. ofg_rx was laid out from the tree as it stood
-before the evaluator change (its later edits add the frame-good and cut-frame
-events and the UDP length on the start item), and ofg_log from the tree of
-commit 92e2a95.
+units, reduced sizes and cores). Port delays are counted from the clock at a
+flop of the unit, so that after clock-tree synthesis they carry the same
+insertion delay as the flops of the neighbouring units. Before clock-tree
+synthesis this is the ideal edge, so the `make synth` figures do not depend on
+it. Hold is repaired with a 5 ps margin.
+
+The table gives the units laid out so far, each at full size on two cores.
+ofg_log was laid out from commit 42f2b00. ofg_rx was laid out from the tree as
+it stood before the evaluator change (its later edits add the frame-good and
+cut-frame events and the UDP length on the start item), with the earlier port
+constraints that timed every port against the bare clock.
 
 | Unit | Cells | Unrouted nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | ofg_rx | 7,515 | 0 | 0 | +140.7 ps | +65.7 ps | +607.2 ps | +8.5 ps | `make pnr PNR_UNITS=ofg_rx` |
-| ofg_log | 6,517 | 0 | 0 | +471.3 ps | +41.4 ps | +777.0 ps | −0.9 ps | `make pnr PNR_UNITS=ofg_log` |
+| ofg_log | 6,517 | 0 | 0 | +538.3 ps | +13.9 ps | +807.9 ps | +10.4 ps | `make pnr PNR_UNITS=ofg_log` |
 
-ofg_log misses hold by 0.9 ps at the fast corner, so it does not pass
-`make pnr`. The other units have not been laid out. Earlier attempts on
-ofg_trg and ofg_csr did not complete (ofg_trg was killed by signal 9 in
-detailed routing at about 11 GB).
+Both units pass `make pnr`. ofg_log needed 124 hold buffers, all at inputs of
+its two register-file macros, which need 50 ps of hold. The other units have
+not been laid out. An earlier attempt on ofg_trg was killed by signal 9 in
+detailed routing at about 11 GB.
 
 `make synth` synthesizes ofg_top at full size (`SYNTH_TOP` selects a unit).
 Instances that elaborate to the same netlist are mapped once, and shared
