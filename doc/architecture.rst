@@ -725,3 +725,88 @@ The table lists the memories of the design.
    * - log
      - Record FIFO
      - 1R1W, 128 × 128
+
+6. Formal proofs
+================
+
+The proofs run under SymbiYosys from ``make formal`` at small sizes. Each
+proof reads the unit's RTL and a harness from ``dv/formal`` that drives the
+unit's inputs within the protocol of its neighbours, and the acc proof also
+reads the unit's bound checker with its immediate assertions. Every property
+proved also holds as a concurrent assertion in the unit's checker, which runs
+in the Verilator tests.
+
+The table lists the proofs, their configuration and what the engine
+establishes. pdr and k-induction proofs hold in every reachable state, and
+the bounded proof holds in the first seven cycles after reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Configuration
+     - Properties
+     - Engine
+   * - ``acc_early``
+     - ``ofg_acc`` with two groups of one depth-2 tree (``GROUPS`` 2,
+       ``POS_W`` 2, ``DEPTH_MIN`` 2), two contexts, two banks with free leaf
+       values from −2 to 1 and free thresholds from −16 to 15 with S < B
+     - Every decision, early or not, is the decision on the sum of the
+       message's exit leaves, a full-score decision and every score carry
+       that sum, and the bound of an early buy or sell lies between its
+       threshold and the sum. The checker's decision, score and bound
+       assertions hold as well.
+     - bitwuzla, bounded, depth 7 (two messages from allocation to decision)
+   * - ``acc_csa``
+     - Carry-save tree with 4 operands of 19 bits, the acc configuration
+     - Sum plus carry equals the sum of the operands modulo 2\ :sup:`19`
+     - bitwuzla, combinational, complete
+   * - ``trg_bucket``
+     - One ``ofg_trg_bucket`` behind a one-record output stage, with
+       ``reg_set`` at any time, σ up to 7 and den up to 10
+     - At most σ + ρt triggers in any window of t cycles (a window deficit
+       of at most den × σ), with deficit + den × tokens + fraction at most
+       den × σ, tokens at most σ, and one token held for a staged trigger
+     - yices, 3-induction, unbounded
+   * - ``fsb_ctx``
+     - ``ofg_fsb_ctx`` with four contexts and every input free
+     - A context is allocated only when free and in ring order and released
+       once in order, and it keeps the bank and epoch given at allocation.
+       The allocation pulse, the bank release to mdl and the log record carry
+       that bank and epoch.
+     - abc pdr, unbounded
+   * - ``mdl_epoch``
+     - ``ofg_mdl`` with up to eight messages in flight
+     - A message starts on a clean bank that is not under load and gets the
+       bank and epoch the engine holds from then on. Bank and epoch change
+       only at a message start, a bank under load is neither active nor
+       held, and the draining flag follows the messages in flight.
+     - abc pdr, unbounded
+   * - ``log_fifo``
+     - ``ofg_log_fifo`` with four records of 2 bits and flush
+     - The count equals the records taken less those popped, no record is
+       lost or duplicated, two marked records leave in order, and a stored
+       record reaches the head within two cycles.
+     - abc pdr, unbounded
+   * - ``csr_fifo``
+     - ``ofg_csr_fifo`` with four entries, as used for the command queues
+     - The count equals the entries taken less those popped, no entry is
+       lost or duplicated, and two marked entries leave in order.
+     - abc pdr, unbounded
+
+``make formal`` runs the seven proofs two at a time and took 32 s, of which
+``acc_early`` took 32 s and each other proof 4 s or less.
+
+The acc proof replaces the leaf memories by read-only models whose contents
+the proof script ties to the harness's leaf words, which stands for a
+completed load, and replaces the carry-save tree by a plain adder, which
+``acc_csa`` proves equal at this size. The mdl proof replaces the loader, the
+canary engine and the read engine by models that finish at any time with any
+result.
+
+Four parts are not proved. pdr does not settle ``acc_early`` within ten
+minutes, so it stays bounded. The carry-save tree at 32 operands does not
+finish within 200 s. The rx payload FIFO has its 512-word depth fixed in the
+include file, and the command dispatch and credits of ``ofg_csr_cmd`` reached
+only depth 10 in three minutes, so both are left to the checkers in
+simulation.

@@ -17,12 +17,14 @@ module ofg_fsb_chk #(
     input logic             fsb_msg_alloc_ready,
     input logic [CTX_W-1:0] fsb_msg_alloc_ctx,
     input logic             msg_fsb_alloc_bank,
+    input logic [     15:0] msg_fsb_alloc_epoch,
     input logic [     31:0] msg_fsb_alloc_seq,
     input logic [      5:0] msg_fsb_alloc_flags,
     input logic             mdl_fsb_cny_alloc_valid,
     input logic             fsb_mdl_cny_alloc_ready,
     input logic [CTX_W-1:0] fsb_mdl_cny_alloc_ctx,
     input logic             mdl_fsb_cny_alloc_bank,
+    input logic [     15:0] mdl_fsb_cny_alloc_epoch,
 
     // landing port 0
     input logic             msg_fsb_ann_valid,
@@ -107,6 +109,7 @@ module ofg_fsb_chk #(
     input logic [23:0] fsb_log_score,
     input logic [ 1:0] fsb_log_decision,
     input logic [ 5:0] fsb_log_flags,
+    input logic [15:0] fsb_log_epoch,
     input logic        fsb_mdl_release_valid,
     input logic        fsb_mdl_release_bank,
     input logic        fsb_mdl_cny_done_valid,
@@ -122,12 +125,17 @@ module ofg_fsb_chk #(
     input logic         pw_directory,
 
     // internal
-    input logic             msg_take,
-    input logic             cny_take,
-    input logic             ist_take,
-    input logic             retire_fire,
-    input logic [CTX_W-1:0] retire_ctx,
-    input logic [  CTX-1:0] beat_owed
+    input logic              msg_take,
+    input logic              cny_take,
+    input logic              ist_take,
+    input logic              retire_fire,
+    input logic [ CTX_W-1:0] retire_ctx,
+    input logic [   CTX-1:0] beat_owed,
+    input logic              fsb_ctx_alloc_valid,
+    input logic [ CTX_W-1:0] fsb_ctx_alloc_ctx,
+    input logic              fsb_ctx_alloc_bank,
+    input logic [   CTX-1:0] ctx_bank,
+    input logic [CTX*16-1:0] ctx_epoch
 );
 
   // Assertions sample rst_n for disable iff, which Verilator reports against
@@ -235,6 +243,7 @@ module ofg_fsb_chk #(
   logic [1:0] acc_decision[CTX];
   logic [23:0] score[CTX];
   logic [31:0] seq[CTX];
+  logic [15:0] epoch[CTX];
   logic [5:0] alloc_flags[CTX];
   logic [5:0] end_flags[CTX];
   logic [7:0] need[CTX];
@@ -340,6 +349,7 @@ module ofg_fsb_chk #(
             !(msg_fsb_alloc_flags[F_UNKNOWN] || msg_fsb_alloc_flags[F_NO_MODEL]);
         alloc_flags[alloc_next] <= cny_alloc ? 6'b010000 : msg_fsb_alloc_flags;
         seq[alloc_next] <= msg_fsb_alloc_seq;
+        epoch[alloc_next] <= cny_alloc ? mdl_fsb_cny_alloc_epoch : msg_fsb_alloc_epoch;
         end_seen[alloc_next] <= 1'b0;
         end_flags[alloc_next] <= '0;
         done_seen[alloc_next] <= 1'b0;
@@ -527,6 +537,27 @@ module ofg_fsb_chk #(
   a_release_in_order :
   assert property (@(posedge clk) disable iff (off)
       !retire_fire || (retire_ctx == retire_next && in_flight != 0));
+
+  // One epoch per message: a held context keeps the bank and epoch it was
+  // allocated with, and cmp, acc, mdl and the log all see those.
+  logic [CTX-1:0] owner_bad;
+
+  always_comb begin
+    for (int c = 0; c < CTX; c++) begin
+      owner_bad[c] = held[c] && (ctx_bank[c] != bank[c] || ctx_epoch[16*c+:16] != epoch[c]);
+    end
+  end
+
+  a_owner_kept :
+  assert property (@(posedge clk) disable iff (off) owner_bad == '0);
+
+  a_alloc_pulse_bank :
+  assert property (@(posedge clk) disable iff (off)
+      !fsb_ctx_alloc_valid || (held[fsb_ctx_alloc_ctx] && fsb_ctx_alloc_bank == bank[fsb_ctx_alloc_ctx]));
+
+  a_log_epoch :
+  assert property (@(posedge clk) disable iff (off)
+      !fsb_log_valid || fsb_log_epoch == epoch[released_ctx]);
 
   a_release_complete :
   assert property (@(posedge clk) disable iff (off)

@@ -70,6 +70,30 @@ module ofg_log_chk (
   a_fifo_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(fifo_count) <= FIFO_DEPTH);
 
+  // The count is exactly the records taken since the last flush less those
+  // popped, and a stored record reaches the head within two cycles.
+  int fifo_stored;
+  int fifo_waiting;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_stored  <= 0;
+      fifo_waiting <= 0;
+    end else if (fifo_flush) begin
+      fifo_stored  <= 0;
+      fifo_waiting <= 0;
+    end else begin
+      fifo_stored  <= fifo_stored + (accept ? 1 : 0) - (fifo_pop ? 1 : 0);
+      fifo_waiting <= (fifo_stored != 0 && !fifo_head_valid) ? fifo_waiting + 1 : 0;
+    end
+  end
+
+  a_fifo_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(fifo_count) == fifo_stored);
+
+  a_fifo_head_soon :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_waiting < 3);
+
   a_pending_queued :
   assert property (@(posedge clk) disable iff (!rst_n) pending_q <= fifo_count);
 

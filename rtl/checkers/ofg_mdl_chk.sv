@@ -195,6 +195,26 @@ module ofg_mdl_chk (
   a_holders_bound :
   assert property (@(posedge clk) disable iff (!rst_n) holders0 <= 4'd8 && holders1 <= 4'd8);
 
+  // holders count exactly the messages started on a bank and not released
+  reg [3:0] flight_q[2];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q[0] <= 4'd0;
+      flight_q[1] <= 4'd0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        flight_q[b] <= flight_q[b] +
+            4'(msg_mdl_start && mdl_msg_bank_valid && mdl_msg_bank == b[0]) -
+            4'(fsb_mdl_release_valid && fsb_mdl_release_bank == b[0]);
+      end
+    end
+  end
+
+  a_holders_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      holders0 == flight_q[0] && holders1 == flight_q[1]);
+
   a_release_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       fsb_mdl_release_valid |-> (fsb_mdl_release_bank ? holders1 : holders0) != 4'd0

@@ -184,6 +184,9 @@ module ofg_trg_chk (
     logic [19:0] deficit;
     logic        settle;
 
+    wire         owed = stage_trigger && draws;
+    wire  [19:0] credit_used = deficit + 20'(den) * 20'(tokens) + 20'(fraction);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         deficit <= '0;
@@ -219,10 +222,19 @@ module ofg_trg_chk (
 
     a_stream_bound :
     assert property (@(posedge clk) disable iff (!rst_n) deficit <= 20'(den) * 20'(sigma));
+
+    // the bound is inductive with the bucket's own credit counted in
+    a_stream_credit :
+    assert property (@(posedge clk) disable iff (!rst_n) credit_used <= 20'(den) * 20'(sigma));
+
+    a_owed_token :
+    assert property (@(posedge clk) disable iff (!rst_n) owed && !settle |-> tokens != 8'd0);
 `else
     always @(*) begin
       if (rst_n) begin
         f_stream_bound : assert (deficit <= 20'(den) * 20'(sigma));
+        f_stream_credit : assert (credit_used <= 20'(den) * 20'(sigma));
+        f_owed_token : assert (!owed || settle || tokens != 8'd0);
       end
     end
 `endif

@@ -1,0 +1,36 @@
+// ============================================================================
+// ofg_acc_csa_fv.sv
+// Formal harness of the carry-save tree against a plain sum
+// ============================================================================
+
+module ofg_acc_csa_fv #(
+    parameter integer N = 4,
+    parameter integer W = 19
+) (
+    input wire [N*W-1:0] operands
+);
+
+  wire [W-1:0] sum;
+  wire [W-1:0] carry;
+
+  ofg_acc_csa #(
+      .N(N),
+      .W(W)
+  ) u_csa (
+      .operands(operands),
+      .sum     (sum),
+      .carry   (carry)
+  );
+
+  reg [W-1:0] total;
+  integer i;
+
+  always @(*) begin
+    total = {W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      total = total + operands[i*W+:W];
+    end
+    f_csa_total : assert (sum + carry == total);
+  end
+
+endmodule

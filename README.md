@@ -62,8 +62,9 @@ It runs `make lint`, `make elab`, `make test` and the mutants of the units
 whose own tests pass, and ends with a line `N passed, N failed`. `.ci/run`
 installs the Python packages of `dv/requirements.txt` into `build/venv` and
 calls it. `make model` runs the Murphi models of the bank protocol,
-`make synth` and `make pnr` run the implementation flow. None of these three
-run in CI.
+`make formal` runs the SymbiYosys proofs of `dv/formal` and ends with the same
+tally line, and `make synth` and `make pnr` run the implementation flow. None
+of these four run in CI.
 
 The swap-safety target of 1,000 commits under line-rate load runs in
 `make swap` (top.test_swap_safety with `OFG_SWAP_COMMITS=1000`), outside CI.
@@ -83,6 +84,7 @@ which the trigger's `tvalid` rises.
 | Throughput, 32-byte messages | line rate, no drops | 4.55 to 4.56 cycles per message decided against 4.58 arriving, no datagram dropped, for all four line-rate profiles | `make test` (top.test_throughput) |
 | Scores against the model | bit-exact | bit-exact for all four shapes | `make test` (top.test_eval_scores, top.test_smoke) |
 | Swap safety | 1,000 commits under full load, no mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages in back-to-back frames, every trigger's epoch and score from the model under its bank, no datagram dropped, met | `make swap` (top.test_swap_safety) |
+| Formal proofs at two trees of depth 2 and other small sizes | one epoch per message, early decisions that agree with the full score, at most σ + ρt triggers in any t cycles | 7 passed in 32 s on two cores: trg bucket bound and fsb, mdl, log FIFO and command queue FIFO ownership and order unbounded, acc early decision bounded at depth 7, carry-save tree complete at 4 operands | `make formal` |
 | Synthesis slack, slow corner, 2.56 ns | 0 ps or more | rx +468 (7,456 cells, 8 macros), msg +45 (98,761 cells, 24 macros), ist +275, fsb +413 (18,048 cells, 56 macros), acc +418 (21,469 cells, 32 macros), trg +930 (35,103 cells), mdl +57 (46,788 cells), csr +793 (40,153 cells), log +695 ps (6,437 cells, 2 macros); cmp +252 ps (2,431,072 cells, hold +5.9 ps) | `make synth SYNTH_TOP=<unit>` |
 | Synthesis of the full design, slow corner, 2.56 ns | 0 ps or more | 2,797,742 cells and 280 macros (32 fakeram7_128x64, 248 fakeregfile_128x64, 79,254 µm² of macros, 430,630 µm² in all). Worst setup −3,046 ps on the profile-write address from mdl, unbuffered across units (section Known issues). Worst path into each unit from elsewhere: csr +139, mdl +259, trg +797, log +1,307, rx +1,534 ps. Hold +5.3 ps | `make synth` |
 
@@ -152,9 +154,10 @@ Failing tests stay in the suite and are listed with their reasons in
   ist unit tests map three sets with none, one and two refusals.
 - A running canary holds every later model command, and under sustained
   traffic it makes no progress, so a rollback queued behind it waits.
-- Coverage and the formal proofs are not built or run. The bound checkers hold
-  immediate twins of their properties for SymbiYosys, read at two trees of
-  depth 2, but no proof was run.
+- Coverage is not built or run.
+- The early-decision proof of acc is bounded at depth 7, and the rx payload
+  FIFO and the command dispatch and credits of ofg_csr_cmd have no proof
+  (microarchitecture, section Formal proofs).
 - Besides the unit testbenches of cmp, acc and ist, a small trigger unit suite
   covers the output stage rule on its own.
 - CI misses its ten-minute aim. A clean-clone run of `.ci/run` with an empty
