@@ -9,7 +9,7 @@ TOP        := ofg_top
 INCDIR     := rtl/include
 SHIP_FLIST := rtl/ofg_top.f
 
-.PHONY: ci lint lint-verilator lint-slang test swap elab mutants model synth pnr gls clean
+.PHONY: ci lint lint-verilator lint-slang test formal swap elab mutants model synth pnr gls clean
 
 ci:
 	$(PYTHON) dv/ci.py
@@ -25,6 +25,10 @@ lint-slang:
 
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/test
+
+# small-size proofs with SymbiYosys, one PASS or FAIL line per proof
+formal:
+	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal
 
 # 1,000 commits under line-rate load, outside the CI time budget
 swap:
