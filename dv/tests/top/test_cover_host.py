@@ -16,6 +16,7 @@ FIFO_RECORDS = 128
 DATAGRAMS = 5
 MESSAGES = 40
 READ_STALL = 400
+SLVERR = 2
 KEYS = [0x000D_0000 + index for index in range(4)]
 
 
@@ -104,4 +105,18 @@ async def test_unknown_opcodes(dut):
         seen = (status.op, status.code, status.detail)
         assert seen == (opcode & 0xF, p.OFG_ST_BAD_OPCODE, opcode), \
             f"opcode {opcode:#04x}: status (op, code, detail) {seen}"
+    await tb.finish()
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_unlisted_address(dut):
+    """An access to an unlisted address answers SLVERR and a read of it returns 0."""
+    tb = Testbench(dut, seed=1604)
+    await tb.start()
+    for address in (0x8000, 0xFFFC):
+        response = await tb.write(address, 0xA5A5_A5A5)
+        assert response == SLVERR, f"write of {address:#06x}: bresp {response}"
+        value, response = await tb.read(address)
+        assert (value, response) == (0, SLVERR), \
+            f"read of {address:#06x}: {value:#x}, rresp {response}"
     await tb.finish()
