@@ -70,6 +70,13 @@ The swap-safety target of 1,000 commits under line-rate load runs in
 `make swap` (top.test_swap_safety with `OFG_SWAP_COMMITS=1000`), outside CI.
 `make test` runs the same test with 40 commits.
 
+`make coverage` builds every suite with Verilator line, branch and
+cover-property coverage, runs it, merges the data and checks 90 % of lines and
+branches per unit and every cover point of `doc/verification.rst`. Exclusions
+and their reasons are in `dv/coverage/exclusions.tsv`. It prints a line per
+unit and per cover point and the same tally line. Instrumented simulation
+takes 23 % to 73 % more CPU time per test, so `make test` stays uninstrumented.
+
 ## Measured results
 
 The figures below were measured by the runs named in each row, on Verilator
@@ -84,6 +91,8 @@ which the trigger's `tvalid` rises.
 | Throughput, 32-byte messages | line rate, no drops | 4.55 to 4.56 cycles per message decided against 4.58 arriving, no datagram dropped, for all four line-rate profiles | `make test` (top.test_throughput) |
 | Scores against the model | bit-exact | bit-exact for all four shapes | `make test` (top.test_eval_scores, top.test_smoke) |
 | Swap safety | 1,000 commits under full load, no mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages in back-to-back frames, every trigger's epoch and score from the model under its bank, no datagram dropped, met | `make swap` (top.test_swap_safety) |
+| Line and branch coverage per unit | 90 % of lines and branches | every unit met: lines 95.8 % (csr) to 100 %, branches 96.2 % (mdl) to 100 %, over the 222 tests of every suite and the coverage tests | `make coverage` |
+| Cover points of the verification plan | every point hit | 43 of 43 hit, the requirements' five corner cases included | `make coverage` |
 | Formal proofs at two trees of depth 2 and other small sizes | one epoch per message, early decisions that agree with the full score, at most σ + ρt triggers in any t cycles | 7 passed in 32 s on two cores: trg bucket bound and fsb, mdl, log FIFO and command queue FIFO ownership and order unbounded, acc early decision bounded at depth 7, carry-save tree complete at 4 operands | `make formal` |
 | Synthesis slack, slow corner, 2.56 ns | 0 ps or more | rx +468 (7,456 cells, 8 macros), msg +45 (98,761 cells, 24 macros), ist +275, fsb +413 (18,048 cells, 56 macros), acc +418 (21,469 cells, 32 macros), trg +930 (35,103 cells), mdl +57 (46,788 cells), csr +793 (40,153 cells), log +695 ps (6,437 cells, 2 macros); cmp +252 ps (2,431,072 cells, hold +5.9 ps) | `make synth SYNTH_TOP=<unit>` |
 | Synthesis of the full design, slow corner, 2.56 ns | 0 ps or more | 2,797,742 cells and 280 macros (32 fakeram7_128x64, 248 fakeregfile_128x64, 79,254 µm² of macros, 430,630 µm² in all). Worst setup −3,046 ps on the profile-write address from mdl, unbuffered across units (section Known issues). Worst path into each unit from elsewhere: csr +139, mdl +259, trg +797, log +1,307, rx +1,534 ps. Hold +5.3 ps | `make synth` |
@@ -154,7 +163,6 @@ Failing tests stay in the suite and are listed with their reasons in
   ist unit tests map three sets with none, one and two refusals.
 - A running canary holds every later model command, and under sustained
   traffic it makes no progress, so a rollback queued behind it waits.
-- Coverage is not built or run.
 - The early-decision proof of acc is bounded at depth 7, and the rx payload
   FIFO and the command dispatch and credits of ofg_csr_cmd have no proof
   (microarchitecture, section Formal proofs).
