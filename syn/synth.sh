@@ -142,10 +142,17 @@ link_design $top
 read_sdc $root/syn/pnr/constraints.sdc
 
 # The reset fans out to every flop and is buffered only in layout, so recovery,
-# removal and paths from the reset are left to make pnr.
+# removal and paths from the reset are left to make pnr. Its nets also get an
+# ideal transition, because the unbuffered fanout gives them a slew of tens of
+# nanoseconds that a gate taking the reset as data passes on to its output.
 set sta_recovery_removal_checks_enabled 0
 set reset_sources [concat [get_ports rst_n] [get_cells -quiet u_rst_sync/*]]
 set_false_path -from \$reset_sources
+set_input_transition 0 [get_ports rst_n]
+set reset_drivers [get_pins -quiet -of_objects [get_cells -quiet u_rst_sync/*] -filter "direction == output"]
+if {[llength \$reset_drivers] > 0} {
+  set_assigned_transition 0 \$reset_drivers
+}
 
 report_checks -path_delay max -group_path_count 10 -fields {fanout slew cap} -digits 1
 report_checks -path_delay min -group_path_count 3 -digits 1

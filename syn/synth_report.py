@@ -29,6 +29,7 @@ SDC_COMMANDS = (
     "set_input_delay",
     "set_output_delay",
     "set_driving_cell",
+    "set_input_transition",
     "set_false_path",
     "set_load",
     "set_units",

@@ -46,13 +46,16 @@ proc crossings {instance object} {
   return $pins
 }
 
-# Leaf loads inside the instance on every net that crosses into it. A load
-# pin has one driver, so every path through it enters from outside and the
-# pin's slack is the worst of those paths. This avoids a filtered search
-# through the boundary, which costs a full arrival pass on the whole design.
-proc boundary_loads {instance object} {
+# Worst slack over the leaf loads inside the instance on every net that
+# crosses into it. A load pin has one driver, so every path through it enters
+# from outside and the pin's slack is the worst of those paths. This avoids a
+# filtered search through the boundary, which costs a full arrival pass on the
+# whole design. The loads are visited one at a time rather than collected, to
+# keep the fanout of the comparator inputs out of memory.
+proc worst_boundary_load {instance object} {
   set prefix [expr {$instance eq "" ? "" : "$instance/"}]
-  set loads {}
+  set worst ""
+  set worst_pin ""
   foreach crossing [crossings $instance $object] {
     # a top port pin has its net on its term
     set net [$crossing net]
@@ -65,14 +68,19 @@ proc boundary_loads {instance object} {
     set iterator [$net connected_pin_iterator]
     while {[$iterator has_next]} {
       set pin [$iterator next]
-      if {[$pin is_leaf] && [$pin is_load]
-          && ($prefix eq "" || [string first $prefix [get_full_name $pin]] == 0)} {
-        lappend loads $pin
+      if {![$pin is_leaf] || ![$pin is_load]
+          || ($prefix ne "" && [string first $prefix [get_full_name $pin]] != 0)} {
+        continue
+      }
+      set slack [get_property $pin slack_max]
+      if {$slack ne "INF" && ($worst eq "" || $slack < $worst)} {
+        set worst $slack
+        set worst_pin $pin
       }
     }
     $iterator finish
   }
-  return $loads
+  return [list $worst $worst_pin]
 }
 
 proc path_row {path} {
@@ -85,15 +93,7 @@ proc path_row {path} {
 # Worst paths of one unit
 # ----------------------------------------------------------------------------
 proc entering_row {instance object label} {
-  set worst ""
-  set worst_pin ""
-  foreach pin [boundary_loads $instance $object] {
-    set slack [get_property $pin slack_max]
-    if {$slack ne "INF" && ($worst eq "" || $slack < $worst)} {
-      set worst $slack
-      set worst_pin $pin
-    }
-  }
+  lassign [worst_boundary_load $instance $object] worst worst_pin
   if {$worst_pin eq ""} {
     return [list none - -]
   }
