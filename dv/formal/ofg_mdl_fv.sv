@@ -189,9 +189,8 @@ module ofg_mdl_fv (
     end
     if (past_q) begin
       f_switch_at_start :
-      assert (start_q || (epoch == epoch_q &&
-                                              active_bank == active_bank_q &&
-                                              active_valid == active_valid_q));
+      assert (start_q || (epoch == epoch_q && active_bank == active_bank_q &&
+                          active_valid == active_valid_q));
     end
   end
 

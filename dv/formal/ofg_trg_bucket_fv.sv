@@ -89,8 +89,8 @@ module ofg_trg_bucket_fv (
   // ==========================================================================
   // Environment and properties
   // ==========================================================================
-  // Products are taken on the bits, which the range assertion covers, so
-  // the induction does not have to reason about wide multipliers.
+  // The credit products use the low bits only, which the range assertion
+  // keeps exact, so the induction never meets a wide multiplier.
   wire [8:0] credit_used = {2'd0, deficit_q[6:0]} + {5'd0, fraction[3:0]} +
       {1'd0, {3'd0, den[3:0]} * {4'd0, tokens[2:0]}};
   wire [8:0] credit_full = {1'd0, {3'd0, den[3:0]} * {4'd0, sigma[2:0]}};
