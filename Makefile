@@ -5,14 +5,16 @@
 
 PYTHON     ?= python3
 BUILD      ?= build
+VENV       ?= build/venv
 TOP        := ofg_top
 INCDIR     := rtl/include
 SHIP_FLIST := rtl/ofg_top.f
 
 .PHONY: ci lint lint-verilator lint-slang test formal swap elab mutants model synth pnr gls clean
 
+# installs the pinned Python packages into VENV while lint and elab run
 ci:
-	$(PYTHON) dv/ci.py
+	python3 dv/ci.py --venv $(VENV)
 
 lint: lint-verilator lint-slang
 

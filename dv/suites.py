@@ -7,9 +7,9 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 
-# Each cocotb suite is built once with Verilator and runs its test modules.
-# filelists are rtl/*.f files; sources are added after them (checkers,
-# testbench wrappers).
+# Each cocotb suite is built once with Verilator, and each of its tests runs in
+# its own simulator. filelists are rtl/*.f files; sources are added after them
+# (checkers, testbench wrappers).
 COCOTB_SUITES = [
     dict(
         name="cmp",
@@ -51,8 +51,8 @@ COCOTB_SUITES = [
         modules=[],
         parameters={},
         ports_only=True,
-        split_cases=True,
-        parallel=8,
+        # bound into the design by coverage builds only
+        cover_files=["dv/coverage/ofg_cover.sv"],
     ),
 ]
 

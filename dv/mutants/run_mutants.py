@@ -8,6 +8,7 @@ import argparse
 import concurrent.futures
 import csv
 import importlib.util
+import json
 import os
 import shutil
 import subprocess
@@ -277,6 +278,7 @@ def main():
     listed = listed_issues()
 
     os.environ["CCACHE_SLOPPINESS"] = CCACHE_SLOPPINESS
+    os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
     build_root = Path(args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
     tree, runner = snapshot(build_root)
@@ -296,11 +298,18 @@ def main():
                     base["cases"].append(case)
         active = list(suites.values())
 
-    # Unit testbench rows run while the comparator library builds. Expected survivors
-    # run every case of their tests, so they start ahead of the rows that stop early.
+    # Unit testbench rows run while the comparator library builds. Then the rows
+    # that took longest in earlier runs start first. Without times, expected
+    # survivors lead, because they run every case of their tests.
+    times = Path(os.environ.get("OFG_TIMES") or build_root) / "mutant-durations.json"
+    try:
+        durations = json.loads(times.read_text())
+    except (OSError, ValueError):
+        durations = {}
     survivors = set(waived) | set(equivalent) | set(listed)
-    active.sort(key=lambda row: (row["test"].startswith("top"), row["id"] not in survivors,
-                                 row["id"]))
+    active.sort(key=lambda row: (row["test"].startswith("top"),
+                                 -durations.get(row["id"], 0.0),
+                                 row["id"] not in survivors, row["id"]))
 
     passed = failed = known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -311,6 +320,7 @@ def main():
                 for row in active]
         for job in concurrent.futures.as_completed(jobs):
             row, killed, note, seconds = job.result()
+            durations[row["id"]] = round(seconds, 1)
             if args.baseline:
                 state = "FAIL" if killed or note != "survived" else "PASS"
                 passed += state == "PASS"
@@ -333,6 +343,12 @@ def main():
             failed += not killed
             print(f"{state:6} {row['id']} {row['unit']} {row['file']}: {note} ({seconds:.0f} s)",
                   flush=True)
+
+    if not (args.only or args.baseline):
+        times.parent.mkdir(parents=True, exist_ok=True)
+        partial = times.with_suffix(f".{os.getpid()}")
+        partial.write_text(json.dumps(durations, indent=1, sort_keys=True) + "\n")
+        partial.replace(times)
 
     failed += len(waived) > 2
     if known:
