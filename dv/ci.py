@@ -21,15 +21,17 @@ PRINT = threading.Lock()
 # Plan
 # ----------------------------------------------------------------------------
 
-# Every target starts at once, and those that need the Python packages start
-# as soon as they are installed. Simulators run at a lower priority than the
-# builds they wait for.
-#  target        nice  added for simulators  needs packages
+# lint, elab, test and mutants start at once, those that need the Python
+# packages as soon as they are installed. Simulators run at a lower priority
+# than the builds they wait for. The proofs take the two cores that lint and
+# elab leave.
+#  target        nice  added for simulators  needs packages  waits for
 PLAN = [
-    ("test",         0,     5,                   True),
-    ("mutants",      0,     5,                   True),
-    ("elab",         5,     0,                   False),
-    ("lint",         5,     0,                   False),
+    ("test",         0,     5,                   True,           ()),
+    ("mutants",      0,     5,                   True,           ()),
+    ("elab",         5,     0,                   False,          ()),
+    ("lint",         5,     0,                   False,          ()),
+    ("formal",       0,     0,                   False,          ("lint", "elab")),
 ]
 
 # targets that print no tally count as one check each
@@ -41,11 +43,13 @@ PASS_FAIL = {"lint", "elab"}
 # ----------------------------------------------------------------------------
 
 class Target:
-    def __init__(self, name, nice, sim_nice, packages):
+    def __init__(self, name, nice, sim_nice, packages, after):
         self.name = name
         self.nice = nice
         self.sim_nice = sim_nice
         self.packages = packages
+        self.after = after
+        self.done = threading.Event()
         self.code = None
         self.output = ""
         self.start = self.end = self.cpu = 0.0
@@ -84,8 +88,18 @@ class Packages:
         self.ready.set()
 
 
-def run(target, origin, packages):
+def run(target, origin, packages, targets):
+    try:
+        start(target, origin, packages, targets)
+    finally:
+        target.done.set()
+
+
+def start(target, origin, packages, targets):
     python = sys.executable
+    for other in targets:
+        if other.name in target.after:
+            other.done.wait()
     if target.packages:
         packages.ready.wait()
         if not packages.ok:
@@ -143,7 +157,7 @@ def main():
     packages = Packages(args.venv)
     targets = [Target(*row) for row in PLAN if args.only is None or row[0] in args.only]
     threads = [threading.Thread(target=packages.install, args=(origin,))]
-    threads += [threading.Thread(target=run, args=(target, origin, packages))
+    threads += [threading.Thread(target=run, args=(target, origin, packages, targets))
                 for target in targets]
     for thread in threads:
         thread.start()

@@ -10,6 +10,7 @@ import heapq
 import itertools
 import json
 import os
+import resource
 import shutil
 import subprocess
 import sys
@@ -36,6 +37,10 @@ COVERAGE = False
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 BUILD_JOBS = os.cpu_count() or 4
 
+# Verilation of the top level is the longest step ahead of its first test, and
+# Verilator runs some of its passes on several threads.
+VERILATE_JOBS = 4
+
 # Verilator compiles its precompiled header first, and ccache reuses the objects
 # built on it only with this sloppiness.
 CCACHE_SLOPPINESS = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
@@ -47,6 +52,18 @@ UNTIMED_SECONDS = 60.0
 # every simulator of its suite waits for, so it must not share its core evenly
 # with the simulators of other suites.
 SIM_NICE = int(os.environ.get("OFG_SIM_NICE", "5"))
+
+# The time-out of a test limits its processor time, which a loaded machine or a
+# low priority does not stretch. Wall time is limited only as a guard against a
+# simulator that waits without running.
+WALL_FACTOR = 4
+
+
+def limits(seconds):
+    def apply():
+        os.nice(SIM_NICE)
+        resource.setrlimit(resource.RLIMIT_CPU, (seconds, seconds + 10))
+    return apply
 
 
 # ----------------------------------------------------------------------------
@@ -81,7 +98,8 @@ def known_issues():
 def junit_results(xml_path, suite, expected=()):
     results = []
     if not xml_path.exists():
-        return [(f"{suite}::<results>", False, "no results file")]
+        return [(f"{suite}::<results>", False,
+                 "no results file, simulator stopped or ran out of processor time")]
     tree = ET.parse(xml_path)
     for case in tree.iter("testcase"):
         name = f"{suite}::{case.get('name')}"
@@ -143,6 +161,7 @@ def build(suite, sources, build_dir, log, cwd=None):
     sources = [path if path.endswith(".a") else os.path.relpath(path, cwd) for path in sources]
     coverage = [path if path.startswith("-") else os.path.relpath(path, cwd) for path in coverage]
     cmd = (["verilator", "-cc", "--exe", "-Mdir", str(build_dir), "--top-module", toplevel,
+            "--verilate-jobs", str(VERILATE_JOBS),
             "--vpi", "--prefix", "Vtop", "-o", toplevel, "--timescale", "1ns/1ps",
             "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator"]
            + public + VERILATOR_ARGS + [f"-I{include}"]
@@ -192,7 +211,8 @@ def run_module(suite, module, build_dir, build_root, test_dir, timeout, testcase
     try:
         with open(build_root / f"{name}.{label}.log", "w") as out:
             subprocess.run(cmd, env=env, stdout=out, stderr=subprocess.STDOUT,
-                           timeout=timeout, check=False, preexec_fn=lambda: os.nice(SIM_NICE))
+                           timeout=timeout * WALL_FACTOR, check=False,
+                           preexec_fn=limits(timeout))
     except subprocess.TimeoutExpired:
         return [(f"{name}.{label}::<timeout>", False, "wall-clock time-out")]
     expected = [testcase] if testcase else test_names(test_dir / f"{module}.py")
@@ -213,7 +233,8 @@ def run_pytest(suite, build_root, timeout):
     try:
         with open(build_root / f"pytest_{name}.log", "w") as out:
             subprocess.run(cmd, cwd=ROOT, env=env, stdout=out, stderr=subprocess.STDOUT,
-                           timeout=timeout, check=False, preexec_fn=lambda: os.nice(SIM_NICE))
+                           timeout=timeout * WALL_FACTOR, check=False,
+                           preexec_fn=limits(timeout))
     except subprocess.TimeoutExpired:
         return [(f"{name}::<timeout>", False, "wall-clock time-out")]
     return junit_results(xml, name)
@@ -383,7 +404,7 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "test"))
     parser.add_argument("--only", nargs="*", default=None)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 4)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=900, help="processor seconds per test")
     parser.add_argument("--module", default=None)
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--durations", default=None,

@@ -322,7 +322,7 @@ def main():
             row, killed, note, seconds = job.result()
             durations[row["id"]] = round(seconds, 1)
             if args.baseline:
-                state = "FAIL" if killed or note != "survived" else "PASS"
+                state = "FAIL" if killed or not note.startswith("survived (") else "PASS"
                 passed += state == "PASS"
                 failed += state == "FAIL"
                 print(f"{state:6} baseline {row['id']}: {note} ({seconds:.0f} s)", flush=True)
