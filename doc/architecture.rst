@@ -394,7 +394,9 @@ it streams. The CRC-32 of each 128-bit beat is a balanced XOR tree per output
 bit. The bank state, holder counts and armed switch follow the rules checked
 by the Murphi models. The switch is decided in the message start cycle from
 the starting sequence, so the answer to msg already carries the new bank and
-epoch, and a command is never taken in that cycle.
+epoch. A command from csr is taken into a one-entry register, so the ready to
+csr is a register, and it runs from there in the first cycle with no message
+start, no load or canary running and room for its status.
 
 A beat goes out with its index within its section as the address. The table
 gives the units that take each section.

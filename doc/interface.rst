@@ -1526,7 +1526,7 @@ of the image has landed, so a canary or commit behind it sees the whole bank.
 Nothing waits behind an armed switch: a load and a canary are refused while a
 switch is armed, so a stopped feed can never hold the queue. A load clears the
 bank's previous-bank mark at its start, whatever its outcome, so a rollback to
-that bank is refused from then on. A model command is taken only in a cycle
+that bank is refused from then on. A model command runs only in a cycle
 without a message start, and it sees the bank state left by every earlier
 message start.
 

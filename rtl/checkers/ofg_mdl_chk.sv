@@ -184,7 +184,7 @@ module ofg_mdl_chk (
   assert property (@(posedge clk) disable iff (!rst_n) switch_now |-> armed_q);
 
   a_no_command_at_start :
-  assert property (@(posedge clk) disable iff (!rst_n) msg_mdl_start |-> !mdl_csr_cmd_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) msg_mdl_start |-> !load_start && !canary_start && !cmd_arm && !cmd_answer);
 
   a_load_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) load_start |-> !loading_q && !armed_q && !canary_running);

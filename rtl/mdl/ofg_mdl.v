@@ -105,18 +105,37 @@ module ofg_mdl (
   localparam integer CANARY_VECTOR_BEATS = OFG_FEATS / OFG_MSG_LAND + 1;
 
   // ==========================================================================
+  // Command register
+  // ==========================================================================
+  // A command is taken into a one-entry register and runs from there, so the
+  // ready is a register and does not depend on the message start.
+  reg          cmd_ready_q;
+  reg          cmd_held_q;
+  reg  [159:0] cmd_desc_q;
+
+  wire         cmd_accept = csr_mdl_cmd_valid && cmd_ready_q;
+
+  always @(posedge clk) begin
+    if (cmd_accept) begin
+      cmd_desc_q <= csr_cmd_desc[159:0];
+    end
+  end
+
+  assign mdl_csr_cmd_ready = cmd_ready_q;
+
+  // ==========================================================================
   // Descriptor fields
   // ==========================================================================
-  wire [ 3:0] cmd_op = csr_cmd_desc[OFG_CMD_OP_LSB+:4];
-  wire [ 7:0] cmd_tag = csr_cmd_desc[OFG_CMD_TAG_LSB+:8];
-  wire        cmd_bank = csr_cmd_desc[OFG_CMD_BANK_BIT];
-  wire        cmd_force = csr_cmd_desc[OFG_CMD_FORCE_BIT];
-  wire        cmd_next = csr_cmd_desc[OFG_CMD_NEXT_BIT];
-  wire [63:0] cmd_src = {csr_cmd_desc[95:64], csr_cmd_desc[63:32]};
-  wire [31:0] cmd_target = csr_cmd_desc[63:32];
-  wire [31:0] cmd_length = csr_cmd_desc[127:96];
-  wire [31:0] cmd_crc = csr_cmd_desc[159:128];
-  wire [31:0] cmd_count = csr_cmd_desc[127:96];
+  wire [ 3:0] cmd_op = cmd_desc_q[OFG_CMD_OP_LSB+:4];
+  wire [ 7:0] cmd_tag = cmd_desc_q[OFG_CMD_TAG_LSB+:8];
+  wire        cmd_bank = cmd_desc_q[OFG_CMD_BANK_BIT];
+  wire        cmd_force = cmd_desc_q[OFG_CMD_FORCE_BIT];
+  wire        cmd_next = cmd_desc_q[OFG_CMD_NEXT_BIT];
+  wire [63:0] cmd_src = {cmd_desc_q[95:64], cmd_desc_q[63:32]};
+  wire [31:0] cmd_target = cmd_desc_q[63:32];
+  wire [31:0] cmd_length = cmd_desc_q[127:96];
+  wire [31:0] cmd_crc = cmd_desc_q[159:128];
+  wire [31:0] cmd_count = cmd_desc_q[127:96];
 
   // ==========================================================================
   // Bank state
@@ -362,12 +381,25 @@ module ofg_mdl (
   // ==========================================================================
   // Command decode
   // ==========================================================================
-  // Commands wait while a load or a canary runs, and a command is not taken
-  // in a cycle with a message start, so a switch and a command never meet.
-  assign mdl_csr_cmd_ready = rst_n && !loading_q && !canary_running && !msg_mdl_start &&
-                             (sts_count_q < 3'd3);
+  // A held command runs in the first cycle with no load or canary running,
+  // room for its status and no message start, so a switch and a command
+  // never meet. Ready stays low while a command is held and while a load or
+  // a canary runs.
+  wire       cmd_take = cmd_held_q && !loading_q && !canary_running && !msg_mdl_start &&
+                        (sts_count_q < 3'd3);
+  wire cmd_held_next = cmd_accept || (cmd_held_q && !cmd_take);
 
-  wire       cmd_take = csr_mdl_cmd_valid && mdl_csr_cmd_ready;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_ready_q <= 1'b0;
+      cmd_held_q  <= 1'b0;
+    end else begin
+      cmd_ready_q <= !cmd_held_next && !load_start && !canary_start && !loading_q &&
+                     !canary_running;
+      cmd_held_q <= cmd_held_next;
+    end
+  end
+
   wire       bank_active = active_valid_q && (active_bank_q == cmd_bank);
   wire       count_bad = (cmd_count == 32'd0) || (cmd_count[31:16] != 16'd0);
 
