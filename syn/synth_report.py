@@ -15,7 +15,8 @@ FLOP_MAX_BITS = 4096
 WRAPPERS = ("ofg_ram_sp", "ofg_ram_1r1w")
 FLOP_ARRAY = "ofg_ram_flop"
 MACRO_SHAPE = re.compile(r"^fake\w+_(\d+)x(\d+)$")
-MEMORY = re.compile(r"^  memory (?:.*\s)?width (\d+) (?:.*\s)?size (\d+)\b.*\s\\(\S+)$")
+# memory [width N] [size N] [offset N] \name, and RTLIL leaves out a width of 1
+MEMORY = re.compile(r"^  memory((?: (?:width|size|offset) -?\d+)*) \\(\S+)$")
 CHECKS = ("internal", "entering", "hold")
 SUMMARY = {
     "tns": re.compile(r"^tns max (-?[0-9.]+)$"),
@@ -83,13 +84,17 @@ def arrays(path):
         memory = MEMORY.match(line)
         if memory is None or module is None:
             raise Failure(f"arrays.il: unparsed line: {line.strip()}")
+        fields = memory.group(1).split()
+        options = dict(zip(fields[::2], (int(value) for value in fields[1::2])))
+        width = options.get("width", 1)
+        size = options.get("size", 1)
         found.append(
             {
                 "definition": module[0],
                 "path": module[1],
-                "name": memory.group(3),
-                "bits": int(memory.group(1)) * int(memory.group(2)),
-                "shape": f"{memory.group(2)} x {memory.group(1)}",
+                "name": memory.group(2),
+                "bits": width * size,
+                "shape": f"{size} x {width}",
             }
         )
     return found

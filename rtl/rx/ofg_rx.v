@@ -418,7 +418,7 @@ module ofg_rx (
   // Item FIFO
   // ==========================================================================
   reg  [       1:0] item_kind;
-  reg  [      63:0] item_data;
+  wire [      63:0] item_data;
   reg  [       3:0] item_bytes;
   reg               item_last;
   reg  [       7:0] item_frame;
@@ -432,20 +432,22 @@ module ofg_rx (
   wire              fifo_empty;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The word is selected by data_fire alone, because admit settles late and
+  // the word runs on through the FIFO bypass into msg. An end item therefore
+  // carries the start word, which msg does not read.
+  assign item_data = data_fire ? data_word : {payload_q, tod_start_q};
+
   always @* begin
     item_kind  = OFG_RXK_END;
-    item_data  = 64'd0;
     item_bytes = 4'd0;
     item_last  = 1'b0;
     item_frame = tag_q;
     item_ok    = 1'b0;
     if (admit) begin
       item_kind  = OFG_RXK_START;
-      item_data  = {payload_q, tod_start_q};
       item_frame = frame_count_q;
     end else if (data_fire) begin
       item_kind  = OFG_RXK_DATA;
-      item_data  = data_word;
       item_bytes = data_bytes;
       item_last  = data_last;
     end else begin
