@@ -96,6 +96,7 @@ which the trigger's `tvalid` rises.
 | Formal proofs at two trees of depth 2 and other small sizes | one epoch per message, early decisions that agree with the full score, at most σ + ρt triggers in any t cycles | 7 passed in 32 s on two cores: trg bucket bound and fsb, mdl, log FIFO and command queue FIFO ownership and order unbounded, acc early decision bounded at depth 7, carry-save tree complete at 4 operands | `make formal` |
 | Synthesis slack, slow corner, 2.56 ns | 0 ps or more | rx +468 (7,456 cells, 8 macros), msg +45 (98,761 cells, 24 macros), ist +275, fsb +413 (18,048 cells, 56 macros), acc +418 (21,469 cells, 32 macros), trg +930 (35,103 cells), mdl +57 (46,788 cells), csr +793 (40,153 cells), log +695 ps (6,437 cells, 2 macros); cmp +252 ps (2,431,072 cells, hold +5.9 ps) | `make synth SYNTH_TOP=<unit>` |
 | Synthesis of the full design, slow corner, 2.56 ns | 0 ps or more | 2,797,742 cells and 280 macros (32 fakeram7_128x64, 248 fakeregfile_128x64, 79,254 µm² of macros, 430,630 µm² in all). Worst setup −3,046 ps on the profile-write address from mdl, unbuffered across units (section Known issues). Worst path into each unit from elsewhere: csr +139, mdl +259, trg +797, log +1,307, rx +1,534 ps. Hold +5.3 ps | `make synth` |
+| Gate-level simulation | netlist leaves reset from X with every control output known, passes one top-level test | every control output known in the 5,000 cycles after reset for all ten unit netlists (437,378 cells, ofg_cmp at two groups of eight lanes); test_smoke on ofg_top with nine unit netlists (328,518 cells, 280 macros) and ofg_cmp as RTL not completed | `make gls` |
 
 `make pnr` runs the flow unit by unit from `syn/pnr/config.mk` and
 `syn/pnr/constraints.sdc` (`PNR_UNITS`, `OFG_PARAMS` and `NUM_CORES` select
@@ -131,6 +132,22 @@ minutes with a peak of 12.5 GB in OpenSTA, and ofg_cmp alone 22 minutes and
 map to fakeram macros and smaller ones to flops, except the 16 comparator
 node-record arrays of 64 × 92 bits, which stay in flops because every word is
 read in the same cycle.
+
+`make gls` runs outside CI, beside `make pnr`. Each unit is synthesized by the
+flow of `make synth` and simulated in Icarus 13 with the ASAP7 cell models of
+the platform and the fakeram models in `rtl/common/macros`, so every flop and
+memory starts at X. Reset is held from time zero for 16 cycles with the other
+inputs idle, and the control outputs listed per unit in `dv/gls/run_gls.py`
+(valids, readies, interrupts, AXI handshakes, event strobes and enables) must
+be known in each of the 5,000 cycles after release. ofg_cmp is checked at two
+groups of eight lanes (`OFG_PARAMS="GROUPS 2 LANES 8"`). No reduced ofg_top
+runs test_smoke, because groups, lanes and slots are fixed by the image format
+and the reference model, and the landing queue depth must be a power of two
+above eight. test_smoke therefore runs on ofg_top with the other nine units as
+netlists and ofg_cmp as RTL. It runs in Verilator, which compiles the ASAP7
+sequential primitives, because Icarus cannot elaborate the comparator RTL (a
+constant function call in a generate scope index). The full-size ofg_cmp and
+ofg_top netlists (2.4 and 2.8 million cells) have not been simulated.
 
 ## Known issues
 
