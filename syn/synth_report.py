@@ -40,7 +40,6 @@ SDC_COMMANDS = (
 # dv/known_issues.txt, so deleting the line there brings the failure back.
 WAIVERS = {
     "synth::cmp_record_arrays": ("arrays", r"(^ofg_cmp|\.u_cmp)\..*\.u_records$"),
-    "synth::top_profile_write_address": ("setup", r"^u_mdl/u_loader[./]"),
 }
 
 

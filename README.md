@@ -94,8 +94,7 @@ which the trigger's `tvalid` rises.
 | Line and branch coverage per unit | 90 % of lines and branches | every unit met: lines 95.8 % (csr) to 100 %, branches 96.2 % (mdl) to 100 %, over the 222 tests of every suite and the coverage tests | `make coverage` |
 | Cover points of the verification plan | every point hit | 43 of 43 hit, the requirements' five corner cases included | `make coverage` |
 | Formal proofs at two trees of depth 2 and other small sizes | one epoch per message, early decisions that agree with the full score, at most σ + ρt triggers in any t cycles | 7 passed in 32 s on two cores: trg bucket bound and fsb, mdl, log FIFO and command queue FIFO ownership and order unbounded, acc early decision bounded at depth 7, carry-save tree complete at 4 operands | `make formal` |
-| Synthesis slack, slow corner, 2.56 ns | 0 ps or more | rx +468 (7,456 cells, 8 macros), msg +45 (98,761 cells, 24 macros), ist +275, fsb +413 (18,048 cells, 56 macros), acc +418 (21,469 cells, 32 macros), trg +930 (35,103 cells), mdl +57 (46,788 cells), csr +793 (40,153 cells), log +695 ps (6,437 cells, 2 macros); cmp +252 ps (2,431,072 cells, hold +5.9 ps) | `make synth SYNTH_TOP=<unit>` |
-| Synthesis of the full design, slow corner, 2.56 ns | 0 ps or more | 2,797,742 cells and 280 macros (32 fakeram7_128x64, 248 fakeregfile_128x64, 79,254 µm² of macros, 430,630 µm² in all). Worst setup −3,046 ps on the profile-write address from mdl, unbuffered across units (section Known issues). Worst path into each unit from elsewhere: csr +139, mdl +259, trg +797, log +1,307, rx +1,534 ps. Hold +5.3 ps | `make synth` |
+| Synthesis of the full design, slow corner, 2.56 ns | 0 ps or more | 2,803,311 cells and 280 macros in 431,446 µm². One path from rx into msg missed by 8.9 ps and every other path met. rx has been changed since, and the per-unit table below gives the run | `make synth` |
 | Gate-level simulation | netlist leaves reset from X with every control output known, passes one top-level test | every control output known in the 5,000 cycles after reset for all ten unit netlists (437,378 cells, ofg_cmp at two groups of eight lanes); test_smoke on ofg_top with nine unit netlists (328,518 cells, 280 macros) and ofg_cmp as RTL not completed | `make gls` |
 
 `make pnr` runs the flow unit by unit from `syn/pnr/config.mk` and
@@ -124,14 +123,49 @@ detailed routing at about 11 GB.
 
 `make synth` synthesizes ofg_top at full size (`SYNTH_TOP` selects a unit).
 Instances that elaborate to the same netlist are mapped once, and shared
-modules above 10,000 lines of elaborated netlist (the comparator lanes, group
-and update logic) keep their hierarchy, as do the units under ofg_top. The
-hierarchical netlist is timed whole by OpenSTA. The full design took 42
-minutes with a peak of 12.5 GB in OpenSTA, and ofg_cmp alone 22 minutes and
-9.5 GB. The report lists every array with its mapping. Arrays over 4,096 bits
-map to fakeram macros and smaller ones to flops, except the 16 comparator
-node-record arrays of 64 × 92 bits, which stay in flops because every word is
-read in the same cycle.
+modules above 10,000 lines of elaborated netlist (the comparator lanes, group,
+push and update logic) keep their hierarchy, as do the units under ofg_top.
+The hierarchical netlist is timed whole by OpenSTA at the slow corner against
+`syn/pnr/constraints.sdc`. The reset is buffered only in layout, so paths from
+it are left to `make pnr` and its nets are given an ideal transition.
+
+For every unit the report gives the worst setup slack of paths that start and
+end inside it, the worst setup slack of paths that enter it through its data
+inputs (such a path can end in another unit when the signal passes through
+without a register), and the worst hold slack into it. Hold is reported only,
+because layout repairs it. The run fails when a setup path misses, when an
+array over 4,096 bits is not mapped to macros or a smaller one is not in
+flops, when a port lacks a separate minimum or maximum delay in the SDC, or
+when a section of the tool output is missing or cannot be read. A break that
+`syn/synth_report.py` knows by a `synth::` id and that is listed in
+`dv/known_issues.txt` is reported without failing the run. The 16 comparator
+node-record arrays of 64 × 92 bits are the only such case, because every word
+is read in the same cycle.
+
+The table gives the figures of `make synth` on commit 05ecce4, timed again
+with the reset nets at an ideal transition. The run took 62 minutes, of which
+14 in OpenSTA with a peak of 12.6 GB. OpenSTA needs that much free memory, and
+it was stopped once by the kernel when less was left beside other jobs.
+
+| Unit | Cells | Macros | Area µm² | Setup inside | Setup entering | Hold | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| ofg_acc | 22,669 | 32 fakeram7_128x64 | 13,762 | +401.8 ps | +237.6 ps | +78.3 ps | `make synth` |
+| ofg_cmp | 2,472,519 | none | 309,663 | +816.1 ps | +1,394.1 ps | +68.4 ps | `make synth` |
+| ofg_csr | 39,231 | none | 5,791 | +1,618.7 ps | +817.5 ps | +18.9 ps | `make synth` |
+| ofg_fsb | 19,326 | 56 fakeregfile_128x64 | 17,822 | +780.3 ps | +237.6 ps | +67.2 ps | `make synth` |
+| ofg_ist | 54,834 | 156 fakeregfile_128x64 | 49,429 | +636.7 ps | +986.3 ps | +67.2 ps | `make synth` |
+| ofg_log | 6,495 | 2 fakeregfile_128x64 | 1,484 | +1,547.4 ps | +1,306.8 ps | +47.3 ps | `make synth` |
+| ofg_mdl | 46,844 | none | 6,689 | +1,386.2 ps | +250.0 ps | +42.6 ps | `make synth` |
+| ofg_msg | 100,483 | 24 fakeregfile_128x64 | 18,596 | +335.5 ps | −8.9 ps | +67.2 ps | `make synth` |
+| ofg_rx | 7,756 | 8 fakeregfile_128x64 | 3,260 | +1,654.5 ps | +201.4 ps | +5.3 ps | `make synth` |
+| ofg_trg | 33,149 | 2 fakeregfile_128x64 | 4,949 | +1,523.9 ps | +788.7 ps | +74.8 ps | `make synth` |
+| ofg_top | 2,803,311 | 280 | 431,446 | | −8.9 ps | +5.3 ps | `make synth` |
+
+The macros take 79,254 µm² of the area. The only miss starts at the header
+decision in rx and ends at the table read address in msg. rx spent 807 ps of
+it against a port budget of 768 ps, so the item word is now chosen without the
+admission decision. The rx, smoke, framing and latency tests pass with that
+change, and its synthesis has not yet been rerun.
 
 `make gls` runs outside CI, beside `make pnr`. Each unit is synthesized by the
 flow of `make synth` and simulated in Icarus 13 with the ASAP7 cell models of
@@ -154,18 +188,9 @@ ofg_top netlists (2.4 and 2.8 million cells) have not been simulated.
 Failing tests stay in the suite and are listed with their reasons in
 `dv/known_issues.txt`. The main open points are these.
 
-- The full design misses 2.56 ns by 3,046 ps on the profile-write address
-  (`mdl_pw_addr`). The port is driven by one AOI211x1 from the loader's beat
-  counter and fans out to 90 inputs in acc, cmp, fsb, ist and msg (423 fF).
-  Each unit is mapped against a single port load, so no buffer tree is built
-  across units before layout. Paths into acc, cmp, fsb, ist and msg from this
-  bus miss by 1,916 to 3,046 ps, and every other path meets. These figures
-  predate the current RTL, in which the bus is driven from an output register
-  in the loader and registered again at the input of each receiving unit, and
-  every ready is a register. The full design has not been synthesized since.
 - ofg_cmp compares every record a landing covers in the cycle after the push,
   two ports of 128 comparators in each group, so that a lane only picks result
-  bits. The unit is about 2.4 million cells (304,084 µm²), most of the
+  bits. The unit is about 2.5 million cells (309,663 µm²), most of the
   design's area. Its 16 node-record arrays stay in flops above the 4,096-bit
   macro threshold, because every word is read in the same cycle.
 - Each comparator group updates the vectors of two contexts per cycle, the
