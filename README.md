@@ -180,8 +180,10 @@ and the reference model, and the landing queue depth must be a power of two
 above eight. test_smoke therefore runs on ofg_top with the other nine units as
 netlists and ofg_cmp as RTL. It runs in Verilator, which compiles the ASAP7
 sequential primitives, because Icarus cannot elaborate the comparator RTL (a
-constant function call in a generate scope index). The full-size ofg_cmp and
-ofg_top netlists (2.4 and 2.8 million cells) have not been simulated.
+constant function call in a generate scope index). Its Verilator build was
+killed at 4.3 GB during elaboration on a shared machine, so test_smoke has not
+completed at gate level. The full-size ofg_cmp and ofg_top netlists (2.4 and
+2.8 million cells) have not been simulated.
 
 ## Known issues
 
