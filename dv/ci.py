@@ -23,8 +23,8 @@ PRINT = threading.Lock()
 
 # lint, elab, test and mutants start at once, those that need the Python
 # packages as soon as they are installed. Simulators run at a lower priority
-# than the builds they wait for. The proofs take the two cores that lint and
-# elab leave.
+# than the builds they wait for. The proofs and the coverage run take the
+# cores that lint and elab leave, coverage below test and mutants.
 #  target        nice  added for simulators  needs packages  waits for
 PLAN = [
     ("test",         0,     5,                   True,           ()),
@@ -32,7 +32,11 @@ PLAN = [
     ("elab",         5,     0,                   False,          ()),
     ("lint",         5,     0,                   False,          ()),
     ("formal",       0,     0,                   False,          ("lint", "elab")),
+    ("coverage",     5,     5,                   True,           ("lint", "elab")),
 ]
+
+# A target of the plan that the Makefile does not define yet is left out.
+OPTIONAL = {"coverage"}
 
 # targets that print no tally count as one check each
 PASS_FAIL = {"lint", "elab"}
@@ -155,7 +159,14 @@ def main():
 
     origin = time.monotonic()
     packages = Packages(args.venv)
-    targets = [Target(*row) for row in PLAN if args.only is None or row[0] in args.only]
+    defined = set(re.findall(r"^([a-z-]+):", (ROOT / "Makefile").read_text(), re.MULTILINE))
+    plan = []
+    for row in PLAN:
+        if row[0] in OPTIONAL and row[0] not in defined:
+            print(f"---- make {row[0]} is not defined, left out")
+        elif args.only is None or row[0] in args.only:
+            plan.append(row)
+    targets = [Target(*row) for row in plan]
     threads = [threading.Thread(target=packages.install, args=(origin,))]
     threads += [threading.Thread(target=run, args=(target, origin, packages, targets))
                 for target in targets]

@@ -56,7 +56,7 @@ SIM_NICE = int(os.environ.get("OFG_SIM_NICE", "5"))
 # The time-out of a test limits its processor time, which a loaded machine or a
 # low priority does not stretch. Wall time is limited only as a guard against a
 # simulator that waits without running.
-WALL_FACTOR = 4
+WALL_FACTOR = 8
 
 
 def limits(seconds):

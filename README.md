@@ -59,12 +59,18 @@ make ci
 ```
 
 It runs `make lint`, `make elab`, `make test` and the mutants of the units
-whose own tests pass, and ends with a line `N passed, N failed`. `.ci/run`
-installs the Python packages of `dv/requirements.txt` into `build/venv` and
-calls it. `make model` runs the Murphi models of the bank protocol,
-`make formal` runs the SymbiYosys proofs of `dv/formal` and ends with the same
-tally line, and `make synth` and `make pnr` run the implementation flow. None
-of these four run in CI.
+whose own tests pass side by side. `make formal` (the SymbiYosys proofs of
+`dv/formal`) and `make coverage` start when lint and elab have finished, and
+the run ends with a line `N passed, N failed`. `.ci/run` installs the Debian
+packages and calls it, and `make ci` installs the Python packages of
+`dv/requirements.txt` into `build/venv` while lint and elab run. The compiler
+cache, the downloaded packages and the test times of earlier runs are kept in
+`/var/cache`, outside the clone and HOME, so a clean clone starts warm on a
+machine that has run CI before. Every test runs in its own simulator, the
+longest first, and its time-out counts processor time, so a loaded machine
+does not fail it. `make model` runs the Murphi models of the bank protocol,
+and `make synth` and `make pnr` run the implementation flow. None of these
+three run in CI.
 
 The swap-safety target of 1,000 commits under line-rate load runs in
 `make swap` (top.test_swap_safety with `OFG_SWAP_COMMITS=1000`), outside CI.
@@ -212,15 +218,16 @@ Failing tests stay in the suite and are listed with their reasons in
   (microarchitecture, section Formal proofs).
 - Besides the unit testbenches of cmp, acc and ist, a small trigger unit suite
   covers the output stage rule on its own.
-- CI misses its ten-minute aim. A clean-clone run of `.ci/run` with an empty
-  HOME took 19 min 17 s on an 8-core machine that was also running other
-  work, with the compiler cache of earlier runs: `make lint` 116 s,
-  `make elab` 205 s and `make test` 567 s side by side, then `make mutants`
-  552 s (245 passed, 0 failed). The mutant runner was changed after that run
-  (comparator library built once with every Verilator pass) and `make mutants`
-  alone then took 289 s on the loaded machine. A run without the mutants of
-  the newly enabled units took 11 min 27 s. A cold compiler cache adds the full Verilator
-  builds.
+- CI misses its ten-minute aim on the shared machine it was measured on. A
+  clean-clone run of `.ci/run` with an empty HOME and warm caches took
+  16 min 36 s on 8 cores at a load average of about 18, half of it from
+  other work (267 passed, 0 failed). `make lint` took 333 s, `make elab` 575 s,
+  `make mutants` 818 s and `make test` 989 s side by side, of which the top
+  level's build took 245 s, and `make formal` followed lint and elab in 36 s.
+  The run used 3,853 s of processor time, which is 8 minutes of eight fully
+  used cores. A run after a change to the checkers, which recompiles most of the
+  top level, took 25 min 25 s at a load of 20 to 30 and 5,018 s of processor
+  time. `make coverage` was not yet defined in either run.
 - Mutants: 30 rows over all ten units run in CI. One survivor (M37, the
   context's mapped flag set at allocation) is listed in `dv/known_issues.txt`
   with the stimuli tried, M05 and M08 are waived with reasons, and M31 is
