@@ -10,7 +10,7 @@ TOP        := ofg_top
 INCDIR     := rtl/include
 SHIP_FLIST := rtl/ofg_top.f
 
-.PHONY: ci lint lint-verilator lint-slang test formal swap elab mutants model synth pnr gls clean
+.PHONY: ci lint lint-verilator lint-slang test coverage formal swap elab mutants model synth pnr gls clean
 
 # installs the pinned Python packages into VENV while lint and elab run
 ci:
@@ -27,6 +27,13 @@ lint-slang:
 
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/test
+
+# Instrumented simulation runs about half again as long, so coverage builds and
+# runs every suite apart from make test. A failing test is reported by make test,
+# and only the checks of the merged data count here.
+coverage:
+	-$(PYTHON) dv/run_tests.py --build $(BUILD)/coverage --coverage
+	$(PYTHON) dv/coverage/check_coverage.py --data $(BUILD)/coverage --out $(BUILD)/coverage/report
 
 # small-size proofs with SymbiYosys, one PASS or FAIL line per proof
 formal:

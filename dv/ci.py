@@ -35,9 +35,6 @@ PLAN = [
     ("coverage",     5,     5,                   True,           ("lint", "elab")),
 ]
 
-# A target of the plan that the Makefile does not define yet is left out.
-OPTIONAL = {"coverage"}
-
 # targets that print no tally count as one check each
 PASS_FAIL = {"lint", "elab"}
 
@@ -159,13 +156,7 @@ def main():
 
     origin = time.monotonic()
     packages = Packages(args.venv)
-    defined = set(re.findall(r"^([a-z-]+):", (ROOT / "Makefile").read_text(), re.MULTILINE))
-    plan = []
-    for row in PLAN:
-        if row[0] in OPTIONAL and row[0] not in defined:
-            print(f"---- make {row[0]} is not defined, left out")
-        elif args.only is None or row[0] in args.only:
-            plan.append(row)
+    plan = [row for row in PLAN if args.only is None or row[0] in args.only]
     targets = [Target(*row) for row in plan]
     threads = [threading.Thread(target=packages.install, args=(origin,))]
     threads += [threading.Thread(target=run, args=(target, origin, packages, targets))
