@@ -170,8 +170,12 @@ it was stopped once by the kernel when less was left beside other jobs.
 The macros take 79,254 µm² of the area. The only miss starts at the header
 decision in rx and ends at the table read address in msg. rx spent 807 ps of
 it against a port budget of 768 ps, so the item word is now chosen without the
-admission decision. The rx, smoke, framing and latency tests pass with that
-change, and its synthesis has not yet been rerun.
+admission decision (commit a5cfba5). The rx, smoke, framing and latency tests
+pass with that change. `make synth` was run again on a5cfba5 and its netlist
+was timed with rx, msg, mdl and csr alone, the other units removed. Every path
+among them met, with +86.2 ps into msg from rx as the worst. The whole-design
+timing of that netlist was stopped because OpenSTA's 12.6 GB did not fit
+beside a layout run, so the table above is the last complete one.
 
 `make gls` runs outside CI, beside `make pnr`. Each unit is synthesized by the
 flow of `make synth` and simulated in Icarus 13 with the ASAP7 cell models of
