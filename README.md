@@ -123,9 +123,15 @@ constraints that timed every port against the bare clock.
 | ofg_log | 6,517 | 0 | 0 | +538.3 ps | +13.9 ps | +807.9 ps | +10.4 ps | `make pnr PNR_UNITS=ofg_log` |
 
 Both units pass `make pnr`. ofg_log needed 124 hold buffers, all at inputs of
-its two register-file macros, which need 50 ps of hold. The other units have
-not been laid out. An earlier attempt on ofg_trg was killed by signal 9 in
-detailed routing at about 11 GB.
+its two register-file macros, which need 50 ps of hold.
+
+ofg_csr (40,039 cells) was started from commit 8c89355 and did not finish.
+Clock-tree synthesis and global routing needed no hold buffers and left
++566.4 ps of setup slack at the slow corner and +13.9 ps of hold slack at the
+fast corner. Detailed routing took 10.2 GB and was stopped after 45 minutes,
+half way through its first iteration, to leave memory for the full-design
+timing. The other units have not been laid out. An earlier attempt on ofg_trg
+was killed by signal 9 in detailed routing at about 11 GB.
 
 `make synth` synthesizes ofg_top at full size (`SYNTH_TOP` selects a unit).
 Instances that elaborate to the same netlist are mapped once, and shared
