@@ -100,7 +100,7 @@ which the trigger's `tvalid` rises.
 | Line and branch coverage per unit | 90 % of lines and branches | every unit met: lines 95.8 % (csr) to 100 %, branches 96.2 % (mdl) to 100 %, over the 222 tests of every suite and the coverage tests | `make coverage` |
 | Cover points of the verification plan | every point hit | 43 of 43 hit, the requirements' five corner cases included | `make coverage` |
 | Formal proofs at two trees of depth 2 and other small sizes | one epoch per message, early decisions that agree with the full score, at most σ + ρt triggers in any t cycles | 7 passed in 32 s on two cores: trg bucket bound and fsb, mdl, log FIFO and command queue FIFO ownership and order unbounded, acc early decision bounded at depth 7, carry-save tree complete at 4 operands | `make formal` |
-| Synthesis of the full design, slow corner, 2.56 ns | 0 ps or more | 2,803,311 cells and 280 macros in 431,446 µm². One path from rx into msg missed by 8.9 ps and every other path met. rx has been changed since, and the per-unit table below gives the run | `make synth` |
+| Synthesis of the full design, slow corner, 2.56 ns | 0 ps or more | 2,788,928 cells and 280 macros in 429,742 µm², worst setup +86.2 ps, no negative slack, worst hold +5.3 ps before layout; per-unit figures below | `make synth` |
 | Gate-level simulation | netlist leaves reset from X with every control output known, passes one top-level test | every control output known in the 5,000 cycles after reset for all ten unit netlists (437,378 cells, ofg_cmp at two groups of eight lanes); test_smoke on ofg_top with nine unit netlists (328,518 cells, 280 macros) and ofg_cmp as RTL not completed | `make gls` |
 
 `make pnr` runs the flow unit by unit from `syn/pnr/config.mk` and
@@ -154,34 +154,35 @@ when a section of the tool output is missing or cannot be read. A break that
 node-record arrays of 64 × 92 bits are the only such case, because every word
 is read in the same cycle.
 
-The table gives the figures of `make synth` on commit 05ecce4, timed again
-with the reset nets at an ideal transition. The run took 62 minutes, of which
-14 in OpenSTA with a peak of 12.6 GB. OpenSTA needs that much free memory, and
-it was stopped once by the kernel when less was left beside other jobs.
+The table gives the figures of `make synth` on commit a5cfba5, whose RTL is
+the RTL of this release. Synthesis took 46 minutes and the timing in OpenSTA
+21 minutes with a peak of 12.6 GB. OpenSTA needs that much free memory, and
+the kernel stopped it once when less was left beside other jobs.
 
 | Unit | Cells | Macros | Area µm² | Setup inside | Setup entering | Hold | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | ofg_acc | 22,669 | 32 fakeram7_128x64 | 13,762 | +401.8 ps | +237.6 ps | +78.3 ps | `make synth` |
-| ofg_cmp | 2,472,519 | none | 309,663 | +816.1 ps | +1,394.1 ps | +68.4 ps | `make synth` |
-| ofg_csr | 39,231 | none | 5,791 | +1,618.7 ps | +817.5 ps | +18.9 ps | `make synth` |
+| ofg_cmp | 2,458,375 | none | 307,944 | +801.5 ps | +1,411.4 ps | +68.4 ps | `make synth` |
+| ofg_csr | 39,231 | none | 5,791 | +1,618.7 ps | +1,179.8 ps | +18.9 ps | `make synth` |
 | ofg_fsb | 19,326 | 56 fakeregfile_128x64 | 17,822 | +780.3 ps | +237.6 ps | +67.2 ps | `make synth` |
 | ofg_ist | 54,834 | 156 fakeregfile_128x64 | 49,429 | +636.7 ps | +986.3 ps | +67.2 ps | `make synth` |
 | ofg_log | 6,495 | 2 fakeregfile_128x64 | 1,484 | +1,547.4 ps | +1,306.8 ps | +47.3 ps | `make synth` |
-| ofg_mdl | 46,844 | none | 6,689 | +1,386.2 ps | +250.0 ps | +42.6 ps | `make synth` |
-| ofg_msg | 100,483 | 24 fakeregfile_128x64 | 18,596 | +335.5 ps | −8.9 ps | +67.2 ps | `make synth` |
-| ofg_rx | 7,756 | 8 fakeregfile_128x64 | 3,260 | +1,654.5 ps | +201.4 ps | +5.3 ps | `make synth` |
+| ofg_mdl | 49,189 | none | 6,876 | +1,262.3 ps | +448.8 ps | +42.6 ps | `make synth` |
+| ofg_msg | 98,233 | 24 fakeregfile_128x64 | 18,458 | +450.9 ps | +86.2 ps | +67.2 ps | `make synth` |
+| ofg_rx | 7,422 | 8 fakeregfile_128x64 | 3,227 | +1,592.5 ps | +236.0 ps | +5.3 ps | `make synth` |
 | ofg_trg | 33,149 | 2 fakeregfile_128x64 | 4,949 | +1,523.9 ps | +788.7 ps | +74.8 ps | `make synth` |
-| ofg_top | 2,803,311 | 280 | 431,446 | | −8.9 ps | +5.3 ps | `make synth` |
+| ofg_top | 2,788,928 | 280 | 429,742 | | +86.2 ps | +5.3 ps | `make synth` |
 
-The macros take 79,254 µm² of the area. The only miss starts at the header
-decision in rx and ends at the table read address in msg. rx spent 807 ps of
-it against a port budget of 768 ps, so the item word is now chosen without the
-admission decision (commit a5cfba5). The rx, smoke, framing and latency tests
-pass with that change. `make synth` was run again on a5cfba5 and its netlist
-was timed with rx, msg, mdl and csr alone, the other units removed. Every path
-among them met, with +86.2 ps into msg from rx as the worst. The whole-design
-timing of that netlist was stopped because OpenSTA's 12.6 GB did not fit
-beside a layout run, so the table above is the last complete one.
+The macros (32 fakeram7_128x64 and 248 fakeregfile_128x64) take 79,254 µm²
+of the area. Every path meets, with no negative slack in total. The worst
+path starts at the half-word index in rx and ends at the entry position in
+msg. Two earlier runs missed. The first missed by 3,046 ps on the profile
+write bus, which the loader decoded from its beat counter and fanned out
+unregistered to 90 inputs in five units. The bus now runs from an output
+register in the loader to one input register in each unit, with readies from
+flops. The second missed by 8.9 ps from the header decision in rx into msg,
+and the item word in rx is now chosen without that decision. The ready of the
+model commands to csr is now a flop as well.
 
 `make gls` runs outside CI, beside `make pnr`. Each unit is synthesized by the
 flow of `make synth` and simulated in Icarus 13 with the ASAP7 cell models of
