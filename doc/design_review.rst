@@ -253,3 +253,25 @@ findings are listed in the table, numbered after those of section 2.
        The largest throughput profiles use 32 driving features.
      - ``top.test_mdl_node_lists::test_load_node_list_errors``,
        ``top.test_throughput::test_line_rate_depth4_32_features``
+   * - 16
+     - The loader decoded the profile-write table and address from its beat
+       counter in the cycle of the write, and the bus fanned out unregistered
+       to about 90 inputs in msg, ist, fsb, cmp and acc. The whole design
+       missed 2.56 ns by 3,046 ps on it.
+     - High
+     - The bus leaves an output register in the loader and enters one input
+       register in each unit. Every ready comes from flops, a unit writes a
+       beat only if it was ready when the beat was offered, and the load
+       status waits until every write has landed.
+     - ``make synth`` (worst +86.2 ps), ``top.test_mdl_load``,
+       ``top.test_mdl_node_lists``, the pw drivers of the cmp and ist unit
+       suites that hold beats for up to three cycles
+   * - 17
+     - The ready of the model commands to csr combined ``rst_n`` and the
+       message start from msg, so a path ran from msg through mdl into the
+       command offer register of csr.
+     - Medium
+     - mdl takes a command into a one-entry register with a ready from flops
+       and runs it in the first cycle without a message start.
+     - ``make synth``, ``top.test_commit::test_commands_behind_busy_unit``,
+       ``top.test_mdl_commit``
