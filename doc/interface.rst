@@ -278,34 +278,97 @@ bitwise exclusive or and ``{}`` is concatenation.
 A lookup compares the key with all eight entries of its two buckets.
 ``inst_map`` updates the entry of a key that is present. Otherwise it inserts
 the key into the bucket with fewer valid entries, way 0 on a tie, at the
-lowest free entry. It fails with MAP_FULL, leaving the map unchanged, when
-both buckets are full. There is no relocation. ``inst_unmap`` removes a key
-and fails with NOT_MAPPED when it is absent.
+lowest free entry. ``inst_unmap`` removes a key and fails with NOT_MAPPED when
+it is absent.
 
-Without relocation the capacity depends on the keys. Both hashes are linear
-over GF(2), and together they take only 32,768 distinct pairs of buckets, so
-131,072 keys share each pair and only eight keys of a set chosen from one pair
-can be mapped. For keys drawn uniformly at random, the reference model gives
-the refusals in the table, counted over 10,000 sets of 4,096 keys inserted
-into an empty map (dv/unit/ist/map_capacity.py).
+When both buckets of a new key K are full, ``inst_map`` moves one resident to
+make room. The eight residents are taken in a fixed order: entries 0 to 3 of
+K's way-0 bucket, then entries 0 to 3 of its way-1 bucket. A resident R in way
+w can move to its bucket in the other way, h1(R) for w = 0 and h0(R) for
+w = 1. The edit reads those eight buckets, in cycles that lookups leave free,
+and takes the first resident in the order whose other bucket has a free
+entry. It then writes two words:
+
+1. R, with its slot, into the lowest free entry of R's other bucket;
+2. K, with its slot, over R's old entry.
+
+The status is OK with detail bit 1 set and bit 0 giving w, the way that now
+holds K. When no resident can move, ``inst_map`` fails with MAP_FULL and
+leaves the map and the slot state unchanged. Keys that all share one pair of
+buckets therefore still fail after eight, because every resident's other
+bucket is the full bucket of the pair.
+
+The map edits run one at a time. A map edit, both writes of a move included,
+ends before the next map edit reads the map, so an ``inst_map`` or
+``inst_unmap`` queued behind a move sees the map the move left. Lookups for
+messages keep flowing during a move and see, at every step, the map in the
+table below.
 
 .. list-table::
    :header-rows: 1
 
-   * - Keys refused per set
-     - Sets
+   * - Lookup reads the map
+     - Key R (moving resident)
+     - Key K (new key)
+   * - Before the first write
+     - Found in its old entry
+     - Not found
+   * - After the first write, before the second
+     - Found in both entries, with the same slot
+     - Not found
+   * - After the second write
+     - Found in its new entry
+     - Found
+
+A lookup never misses R during a move. The slot state of R is not touched by
+the move, so message updates of R's slot go on as before. ``inst_map`` writes
+K's group, enable and, with ``reset_state``, the cleared state in the
+read-modify-write pass of the second write, so a message that finds K mapped
+also sees its new group and enable, and a message of K's slot taken ahead of
+that pass sees the state before the edit.
+
+The reads are made two at a time, one from each way, in four cycles in which
+no message key is looked up and no message pass waits for the slot state. The
+second write is made by a pass of its own, which starts in a cycle in which no
+message pass starts and no key is offered, as the pass of any map edit does.
+With no messages, a move adds eight cycles to the edit, so the status of an
+``inst_map`` with a move comes 11 cycles after ofg_ist takes the command (3
+without a move), and a MAP_FULL after the reads comes after 9. Every cycle
+that messages take from a pending read or from the waiting second pass adds
+one. At the line rate of 32-byte messages back to back, a move ends within 40
+cycles of its first read of the map.
+
+Both hashes are linear over GF(2), and together they take only 32,768
+distinct pairs of buckets, so 131,072 keys share each pair. For keys drawn
+uniformly at random, the reference model gives the refusals and moves in the
+table, counted over 10,000 sets of 4,096 keys inserted into an empty map
+(dv/unit/ist/map_capacity.py).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Per set
+     - Sets with that many refused keys
+     - Sets with that many moves
    * - 0
+     - 10,000
      - 9,821
    * - 1
-     - 174
+     - 0
+     - 172
    * - 2
-     - 5
+     - 0
+     - 7
    * - 3 or more
      - 0
+     - 0
 
-The capacity stated for 4,096 random keys is therefore 4,094 keys (99.95 %).
-No set refused a key among its first 2,813 inserts. ``inst_map`` reports
-every refused key with MAP_FULL, and messages carrying that key are unmapped.
+The capacity stated for 4,096 random keys is therefore all 4,096 keys. No set
+refused a key, which puts the share of sets that refuse one below 3 in 10,000
+at 95 % confidence.
+
+``inst_map`` reports every refused key with MAP_FULL, and messages carrying
+that key are unmapped.
 
 5.2 Slot state
 --------------
@@ -636,7 +699,7 @@ a read of it returns 0 and a write has no effect.
    * - 0x0004
      - VERSION
      - RO
-     - 0x00020000
+     - 0x00020100
      - Register map version
    * - 0x0010
      - IRQ_STATUS
@@ -687,6 +750,12 @@ a read of it returns 0 and a write has no effect.
      - RO
      - 0
      - Score the evaluator gave that vector, sign-extended from 24 bits
+   * - 0x003C
+     - CANARY_CHECKED
+     - RO
+     - 0
+     - Bits 15:0 vectors compared with their expected score by the running
+       or last canary
    * - 0x0100 to 0x011C
      - DESC0 to DESC7
      - RW
@@ -1172,8 +1241,9 @@ The opcodes are listed in the table.
 A status word has bit 31 set, the opcode in bits 27:24, the tag in bits 23:16,
 the result code in bits 15:8 and a detail byte in bits 7:0. The detail byte is
 the way for ``inst_map``, the regulator index for ``reg_set``, the opcode
-byte for BAD_OPCODE and bits 7:0 of the vector index for MISMATCH, and 0
-otherwise. The codes are listed in the table.
+byte for BAD_OPCODE, bits 7:0 of the vector index for MISMATCH and bits 7:0 of
+the vectors compared for STOPPED, and 0 otherwise. The codes are listed in the
+table.
 
 .. list-table::
    :header-rows: 1
@@ -1183,7 +1253,8 @@ otherwise. The codes are listed in the table.
      - Meaning
    * - 0x00
      - OK
-     - Done; ``inst_map`` detail bit 0 is the way used
+     - Done; ``inst_map`` detail bit 0 is the way that holds the key, bit 1
+       is set when a resident entry was moved to make room (section 5.1)
    * - 0x01
      - BUSY
      - Refused: bank active or draining, or a switch armed
@@ -1216,12 +1287,16 @@ otherwise. The codes are listed in the table.
    * - 0x24
      - MISMATCH
      - A canary vector's score differs from its expected score
+   * - 0x25
+     - STOPPED
+     - A canary ended by an urgent command before its result was known
+       (section 11.3)
    * - 0x30
      - NO_PREVIOUS
      - Rollback without an intact previous bank
    * - 0x40
      - MAP_FULL
-     - Both buckets of the key are full
+     - Both buckets of the key are full and no resident entry can move
    * - 0x41
      - NOT_MAPPED
      - Unmap of an absent key
@@ -1491,8 +1566,10 @@ in the table. Refusals are checked in the order listed.
        bank not clean (NOT_CLEAN), bank active (ACTIVE), a switch armed
        (BUSY)
      - Clears the bank's canary flag and runs the vectors of section 9.4
-       through the bank (section 11.3). Status at the end, OK or the first
-       mismatch. OK sets the canary flag.
+       through the bank (section 11.3). Status at the end, OK, the first
+       mismatch or STOPPED. OK sets the canary flag. A canary that passes
+       these checks while an urgent command is queued ends at once with
+       STOPPED and no vector compared.
    * - ``mdl_commit``
      - Bank not clean (NOT_CLEAN), canary flag clear and force 0
        (NO_CANARY), bank already active (ACTIVE)
@@ -1521,7 +1598,8 @@ end of a load or canary, at the switch, when it is superseded, or at once when
 it is refused.
 
 A load or a canary runs until its status is written, and model commands behind
-it wait in the queue. A load's status is written only after every table write
+it wait in the queue, unless an urgent command stops the canary (section
+11.4). A load's status is written only after every table write
 of the image has landed, so a canary or commit behind it sees the whole bank.
 Nothing waits behind an armed switch: a load and a canary are refused while a
 switch is armed, so a stopped feed can never hold the queue. A load clears the
@@ -1562,29 +1640,83 @@ cycle t + 3, before the frame's first feature can land. The vector is run
 again from its buffer once the receive side is idle. A vector whose last
 landing slot was taken by cycle t is not abandoned. Under sustained
 traffic a canary therefore makes no progress, and it finishes once traffic
-stops. Because a canary holds the model commands behind it until it ends, an
-urgent commit or rollback must not be queued behind a canary while traffic is
-sustained.
+stops, or is stopped by an urgent command (section 11.4).
 
 Scores return in context order, so the vectors that ran to their end are
-checked in index order. After the first mismatch, or a read error, no vector
-is started, and the status is written once every vector context has returned
-and the read in flight has ended, so no vector still uses the bank when the
-next command starts.
+checked in index order, and CANARY_CHECKED counts them as they are compared.
+A vector already in flight at the first mismatch is still compared and
+counted, so after a mismatch at index i CANARY_CHECKED reads i + 1 or i + 2.
+After the first mismatch, or a read error, no vector is started, and the
+status is written once every vector context has returned and the read in
+flight has ended, so no vector still uses the bank when the next command
+starts.
 
-11.4 Protocol check
+11.4 Canary stop
+----------------
+
+``mdl_rollback`` and ``mdl_commit`` with ``force`` set are urgent. csr counts
+the urgent commands in its queue from their doorbell until mdl takes them,
+whether they are later refused or not. The stop cycle s of an urgent command
+is the cycle after BVALID of its doorbell write rises. From cycle s until mdl
+takes the last urgent command, no canary starts, and a running canary stops:
+
+* A vector that has not taken its last landing slot by cycle s is abandoned
+  through its abort event, as at a frame start, and is not run again. A vector
+  that has taken it runs to its end, but its comparison is not counted.
+* No vector read is issued after cycle s. A read whose address was taken by
+  cycle s - 1 can still raise ARVALID in cycle s, because an AXI4 address
+  cannot be withdrawn. The responses of a read in flight are taken and
+  discarded, and the next model command that reads (a load or a
+  canary) starts only after the last of them has returned, so no command ever
+  receives another's data.
+* The canary writes exactly one status word once its vector contexts have
+  returned and its read has ended. When its result was known by cycle s (the
+  last vector compared, a mismatch found, or a read error seen) the word
+  carries that result. Otherwise it is STOPPED, with bits 7:0 of the number
+  of vectors compared by cycle s in the detail byte, CANARY_CHECKED holds that
+  number, and the bank's canary flag stays clear.
+
+A canary's comparisons are timed by its status word: when no read is in
+flight, the word of a canary whose last comparison is in cycle c enters the
+status FIFO in cycle c + 3, or in c + 4 when csr answers a BAD_OPCODE
+doorbell in that cycle, because its own word goes first. A stop with s = c
+therefore keeps the result, and a stop with s = c - 1 ends STOPPED.
+
+The model commands queued ahead of the urgent one then run in queue order as
+usual. A canary among them ends at once with STOPPED, and a commit without
+``force`` finds the canary flag clear and is refused with NO_CANARY. A load
+among them runs to its end. The urgent command therefore reaches mdl within
+137 cycles of cycle s, plus the time of the loads ahead of it and one cycle
+for each message start that meets a command ahead, when the host memory
+returns the last beat of every read within 32 cycles of its ARVALID. A
+rollback or forced commit then arms its switch as in section 11.2, and its
+status is written at the switch. Without an urgent command queued, model commands behind a canary
+wait for it to end, so the usual load, canary and commit can be queued at
+once.
+
+An urgent command meets no armed switch at a canary, because a canary is
+refused while a switch is armed and a commit cannot arm while a canary runs.
+
+11.5 Protocol check
 -------------------
 
-The bank protocol was model-checked in Murphi with three models under
-``dv/murphi`` (``make model``). The message model covers commands, load ends,
-canary vectors, frame starts and ends, message starts and releases with three
+The bank protocol was model-checked in Murphi with four models under
+``dv/murphi`` (``make model``). The message model covers commands with one
+command queued behind the running one, load ends, canary vectors, urgent
+doorbells, frame starts and ends, message starts and releases with three
 contexts, two vectors of two landings and at most two vector contexts. The
-bank pipeline model covers commands, switches and releases cycle by cycle with
-two contexts. Both use a 2-bit sequence, so a target skipped by a gap and a
-target across the wrap are covered, and an epoch modulo 4. The canary
-pipeline model covers the canary cycle by cycle against frame starts, the
-frame's first message, context and landing stalls and score returns, with two
-vectors of two beats.
+queue model is the message model with two commands queued behind the running
+one and the urgent count, commits at the next message only, two contexts, and
+traffic that either stops at some point or never leaves the receive side idle
+long enough to start a vector. The bank pipeline model covers commands,
+switches and releases cycle by cycle with two contexts. The message and bank
+pipeline models use a 2-bit sequence, so a target skipped by a gap and a
+target across the wrap are covered, and they and the queue model count the
+epoch modulo 4.
+The canary pipeline model covers the canary cycle by cycle against frame
+starts, the frame's first message, context and landing stalls, score returns,
+vector reads of two beats with up to two in flight and an urgent doorbell in
+any cycle, with two vectors of two beats.
 
 The models check that a bank under load is never active, held, armed or used
 by a vector, that every live message's and vector's bank is clean, that bank
@@ -1592,19 +1724,42 @@ holder counts are exact, that epochs never decrease in message order, that no
 switch takes a bank without a passed canary unless forced, that the canary's
 bank stays clean, idle and unarmed while it runs, that no vector lands during
 a frame, that a vector ends with exactly the landings it made, that every
-vector is checked exactly once and in order before a pass, that every accepted
-command gets exactly one status, and that the command queue and the canary
-can always finish once traffic stops. They leave out the 16-entry queue and
-other units' commands, the load's own checks and AXI traffic, the evaluation
-itself (a score matches or not), halt and reset.
+vector is checked exactly once and in order before a pass, that every
+accepted command gets exactly one status, and that the command queue and the
+canary can always finish once traffic stops. For the canary stop they check
+that the urgent count equals the urgent commands queued, that no canary runs
+while one is queued, that no vector starts and no comparison counts after the
+stop cycle, that a canary ends STOPPED only when its result was not known by
+then, that no read is in flight when a canary's status is written, that every
+read beat reaches the command that issued it, and that an urgent command
+always reaches mdl under traffic that never stops. They leave out the
+16-entry queue and other units' commands, the load's own checks, AXI write
+traffic and read errors, the evaluation itself (a score matches or not), the
+cycle of the status word after the last comparison, halt and reset.
 
 The rules drafts that failed are the directed tests of the verification plan:
 a canary status written before a later vector returned (a load then overwrote
 a bank in use), a frame start that did not abandon the vector, an abandoned
 vector counted as done, and a canary accepted while a switch was armed (the
-switch made its bank active during the run). The canary pipeline model also
-fails when a frame's first message can start two cycles after the start
-character and passes from three cycles on, which real headers far exceed.
+switch made its bank active during the run). The drafts of the canary stop
+that failed are these:
+
+* A queue that held an urgent command behind a running canary. Under traffic
+  that never stops, the rollback never reached mdl.
+* A canary that reached mdl with an urgent command queued and ran. Under the
+  same traffic it never ended, and the urgent command behind it waited.
+* A rollback that stopped the canary only when a previous bank was intact at
+  its doorbell. A refused rollback then waited behind the canary.
+* A stopped canary that wrote its status at once. A vector context of its
+  bank was still live when the next command started.
+* Comparisons counted after the stop cycle. A canary stopped one cycle before
+  its last comparison answered STOPPED with every vector compared.
+* A canary status written before its read had ended. The next canary took
+  the old beats as its own vector.
+
+The canary pipeline model also fails when a frame's first message can start
+two cycles after the start character and passes from three cycles on, which
+real headers far exceed.
 
 12. Requests that meet
 ======================
@@ -1650,6 +1805,37 @@ The table gives the outcome wherever two requests can meet on one resource.
      - A canary is refused with BUSY while a switch is armed, and a commit
        queued behind a running canary waits for its status. A commit
        without force then sees the canary flag the canary left.
+   * - Urgent command against a running canary
+     - The canary stops at the stop cycle s (section 11.4). It keeps its
+       result when the result was known by cycle s, and otherwise ends
+       STOPPED. It writes exactly one status word either way.
+   * - Urgent command against a frame start
+     - Both abandon the vectors that have not taken their last landing
+       slot. A stopped canary does not run them again.
+   * - Urgent command against a vector's last landing
+     - A vector that took its last landing slot by cycle s runs to its end,
+       but only comparisons finished by cycle s count.
+   * - Urgent command against an armed switch
+     - A canary never runs while a switch is armed, so no stop meets one.
+       The urgent command replaces the armed switch when mdl takes it
+       (section 11.2).
+   * - Rollback that will be refused, against a running canary
+     - The canary stops all the same, because the refusal depends on the
+       commands ahead of the rollback. The rollback then answers
+       NO_PREVIOUS.
+   * - Urgent command behind a load and a canary
+     - The load runs to its end, the canary then ends at once with
+       STOPPED, and the urgent command runs after them.
+   * - Stopped canary's read responses against the next read command
+     - The responses are discarded, and the next load or canary issues its
+       first read after the last of them has returned.
+   * - Map edit against a map edit
+     - The later edit reads the map only after the earlier one, both
+       writes of a move included, has ended.
+   * - Lookup against a move
+     - The moving key is found in its old entry, in both entries with the
+       same slot, or in its new entry, never in none. The new key is found
+       from the second write on (section 5.1).
    * - Canary against a load
      - Commands run one at a time, so a load behind a canary starts after
        every vector has returned, and a load clears the canary flag.

@@ -19,6 +19,7 @@
 #define OFG_REG_CANARY_INDEX     0x0030U
 #define OFG_REG_CANARY_EXPECTED  0x0034U
 #define OFG_REG_CANARY_SCORE     0x0038U
+#define OFG_REG_CANARY_CHECKED   0x003CU
 #define OFG_REG_DESC0            0x0100U
 #define OFG_REG_DOORBELL         0x0120U
 #define OFG_REG_CREDIT           0x0124U
@@ -38,7 +39,7 @@
 #define OFG_REG_LOG_RD_INDEX     0x0318U
 #define OFG_REG_STATS            0x0400U
 #define OFG_ID_VALUE             0x4F464731U
-#define OFG_VERSION_VALUE        0x00020000U
+#define OFG_VERSION_VALUE        0x00020100U
 #define OFG_DESC_WORDS           8U
 #define OFG_DESC_W               256U
 #define OFG_GROUP_ADDRS          8U
@@ -100,6 +101,7 @@
 #define OFG_ST_SUPERSEDED        0x22U
 #define OFG_ST_ACTIVE            0x23U
 #define OFG_ST_MISMATCH          0x24U
+#define OFG_ST_STOPPED           0x25U
 #define OFG_ST_NO_PREVIOUS       0x30U
 #define OFG_ST_MAP_FULL          0x40U
 #define OFG_ST_NOT_MAPPED        0x41U
