@@ -13,7 +13,8 @@ module ofg_mdl_fv (
     input wire [ 31:0] msg_seq,
     input wire         release_valid,
     input wire         release_bank,
-    input wire         rx_busy
+    input wire         rx_busy,
+    input wire         urgent
 );
 
   localparam integer CTX = 8;
@@ -38,6 +39,7 @@ module ofg_mdl_fv (
       .mdl_csr_sts_word       (),
       .mdl_csr_engine         (engine),
       .mdl_csr_banks          (banks),
+      .csr_mdl_urgent         (urgent),
       .msg_mdl_start          (msg_start),
       .msg_mdl_seq            (msg_seq),
       .mdl_msg_bank           (msg_bank),
@@ -71,6 +73,7 @@ module ofg_mdl_fv (
       .mdl_csr_cny_index      (),
       .mdl_csr_cny_expected   (),
       .mdl_csr_cny_score      (),
+      .mdl_csr_cny_checked    (),
       .mdl_pw_valid           (),
       .mdl_pw_table           (),
       .mdl_pw_bank            (),

@@ -19,9 +19,12 @@ module ofg_mdl_canary (
     output wire [ 23:0] mismatch_expected,
     output wire [ 23:0] mismatch_score,
     output wire         mismatch_seen,
+    output wire [ 15:0] checked,
     input  wire         rx_busy,
+    input  wire         urgent,
     output wire         read_start,
     output wire [ 63:0] read_addr,
+    output wire         read_discard,
     input  wire         reader_busy,
     input  wire [  1:0] reader_error,
     input  wire         beat_valid,
@@ -78,8 +81,10 @@ module ofg_mdl_canary (
   assign mismatch_expected = 24'd0;
   assign mismatch_score = 24'd0;
   assign mismatch_seen = 1'b0;
+  assign checked = 16'd0;
   assign read_start = 1'b0;
   assign read_addr = 64'd0;
+  assign read_discard = 1'b0;
   assign beat_ready = 1'b0;
   assign mdl_fsb_cny_alloc_valid = 1'b0;
   assign mdl_fsb_cny_alloc_bank = bank_q;

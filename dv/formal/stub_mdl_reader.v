@@ -12,8 +12,11 @@ module ofg_mdl_reader #(
     input  wire         start,
     input  wire [ 63:0] start_addr,
     input  wire [ 15:0] start_beats,
+    input  wire         discard,
     output wire         busy,
+    output wire         draining,
     output wire [  1:0] error_resp,
+    output wire [  1:0] error_now,
     output wire         beat_valid,
     input  wire         beat_ready,
     output wire [127:0] beat_data,
@@ -36,7 +39,9 @@ module ofg_mdl_reader #(
 );
 
   assign busy = 1'b0;
+  assign draining = 1'b0;
   assign error_resp = 2'd0;
+  assign error_now = 2'd0;
   assign beat_valid = 1'b0;
   assign beat_data = 128'd0;
   assign m_axi_arid = 4'd0;

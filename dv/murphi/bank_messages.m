@@ -9,6 +9,7 @@ const
   MAX_STEP   : 2;
   EPOCHS     : 4;
   TAGS       : 2;
+  QUEUE      : 1;
   NO_BANK    : 2;
   VECTORS    : 2;
   BEATS      : 2;
@@ -20,14 +21,16 @@ type
   seq_t       : 0..SEQUENCES - 1;
   step_t      : 1..MAX_STEP;
   epoch_t     : 0..EPOCHS - 1;
-  tag_t       : 0..TAGS - 1;
+  tag_t       : scalarset(TAGS);
   slot_t      : 0..CONTEXTS - 1;
   count_t     : 0..CONTEXTS;
   vector_t    : 0..VECTORS - 1;
   cursor_t    : 0..VECTORS;
   beat_t      : 0..BEATS;
+  queued_t    : 0..QUEUE;
+  position_t  : 0..QUEUE - 1;
   kind_t      : enum { LOAD, CANARY, COMMIT, ROLLBACK };
-  result_t    : enum { DONE, FAILED, REFUSED, SUPERSEDED };
+  result_t    : enum { DONE, FAILED, REFUSED, SUPERSEDED, STOPPED };
   tag_state_t : enum { FREE, BUSY };
   owner_t     : enum { MESSAGE, VECTOR };
 
@@ -54,13 +57,16 @@ type
   end;
 
   -- Canary run: next vector to start, the vector still landing, the
-  -- first mismatch and the next vector index expected back (a ghost).
+  -- first mismatch, the next vector index expected back (a ghost), and
+  -- whether an urgent command stopped it with its result known or not.
   canary_t : record
     cursor  : cursor_t;
     open    : boolean;
     landed  : beat_t;
     failed  : boolean;
     checked : cursor_t;
+    stopped : boolean;
+    kept    : boolean;
   end;
 
   switch_t : record
@@ -89,8 +95,9 @@ var
   job       : job_t;
   canary    : canary_t;
   pending   : switch_t;
-  waiting   : boolean;
-  queued    : command_t;
+  queue     : array [position_t] of command_t;
+  queued    : queued_t;
+  urgent    : queued_t;
   tags      : array [tag_t] of tag_state_t;
   contexts  : array [slot_t] of context_t;
   live      : count_t;
@@ -116,6 +123,23 @@ end;
 function canary_running() : boolean;
 begin
   return job.busy & job.kind = CANARY;
+end;
+
+function is_urgent(command : command_t) : boolean;
+begin
+  return command.kind = ROLLBACK | (command.kind = COMMIT & command.force);
+end;
+
+function urgent_queued() : queued_t;
+var count : queued_t;
+begin
+  count := 0;
+  for i : position_t do
+    if i < queued & is_urgent(queue[i]) then
+      count := count + 1;
+    end;
+  end;
+  return count;
 end;
 
 function held(bank : bank_t) : count_t;
@@ -207,6 +231,17 @@ begin
   undefine canary.landed;
 end;
 
+-- A vector past its last landing runs to its end, and nothing is counted
+-- after the stop.
+procedure stop_canary();
+begin
+  canary.stopped := true;
+  canary.kept    := canary.failed | canary.checked = VECTORS;
+  if canary.open & canary.landed < BEATS then
+    abandon_vector();
+  end;
+end;
+
 -- ----------------------------------------------------------------------------
 -- Command dispatch in mdl
 -- ----------------------------------------------------------------------------
@@ -237,6 +272,9 @@ begin
   case CANARY:
     if pending.armed | !banks[bank].clean | active = bank then
       send_status(command.tag, REFUSED);
+    elsif urgent > 0 then
+      banks[bank].canary := false;
+      send_status(command.tag, STOPPED);
     else
       banks[bank].canary := false;
       job.busy := true;
@@ -247,6 +285,8 @@ begin
       canary.open    := false;
       canary.failed  := false;
       canary.checked := 0;
+      canary.stopped := false;
+      undefine canary.kept;
     end;
 
   case COMMIT:
@@ -275,8 +315,16 @@ begin
   return exists t : tag_t do tags[t] = FREE endexists;
 end;
 
+function can_push() : boolean;
+begin
+  return queued < QUEUE & free_tag_exists();
+end;
+
+-- csr counts an urgent command from its doorbell, and the count stops a
+-- running canary at once.
 procedure push(kind : kind_t; bank : bank_t; next : boolean; target : seq_t; force : boolean);
-var chosen : tag_t;
+var chosen  : tag_t;
+    command : command_t;
 begin
   for t : tag_t do
     if tags[t] = FREE then
@@ -284,32 +332,39 @@ begin
     end;
   end;
   tags[chosen] := BUSY;
-  undefine queued;
-  queued.kind := kind;
-  queued.tag  := chosen;
+  undefine command;
+  command.kind := kind;
+  command.tag  := chosen;
   if kind != ROLLBACK then
-    queued.bank := bank;
+    command.bank := bank;
   end;
   if kind = COMMIT then
-    queued.next  := next;
-    queued.force := force;
+    command.next  := next;
+    command.force := force;
     if !next then
-      queued.target := target;
+      command.target := target;
     end;
   end;
-  waiting := true;
+  queue[queued] := command;
+  queued := queued + 1;
+  if is_urgent(command) then
+    urgent := urgent + 1;
+    if canary_running() & !canary.stopped then
+      stop_canary();
+    end;
+  end;
 end;
 
 ruleset bank : bank_t do
   rule "host mdl_load"
-    !waiting & free_tag_exists()
+    can_push()
   ==>
   begin
     push(LOAD, bank, false, 0, false);
   end;
 
   rule "host mdl_canary"
-    !waiting & free_tag_exists()
+    can_push()
   ==>
   begin
     push(CANARY, bank, false, 0, false);
@@ -318,7 +373,7 @@ end;
 
 ruleset bank : bank_t; target : seq_t; force : boolean do
   rule "host mdl_commit at_seq"
-    !waiting & free_tag_exists()
+    can_push()
   ==>
   begin
     push(COMMIT, bank, false, target, force);
@@ -327,7 +382,7 @@ end;
 
 ruleset bank : bank_t; force : boolean do
   rule "host mdl_commit next"
-    !waiting & free_tag_exists()
+    can_push()
   ==>
   begin
     push(COMMIT, bank, true, 0, force);
@@ -335,7 +390,7 @@ ruleset bank : bank_t; force : boolean do
 end;
 
 rule "host mdl_rollback"
-  !waiting & free_tag_exists()
+  can_push()
 ==>
 begin
   push(ROLLBACK, 0, false, 0, false);
@@ -346,12 +401,22 @@ end;
 -- ----------------------------------------------------------------------------
 
 rule "mdl dispatch"
-  waiting & !job.busy
+  queued > 0 & !job.busy
 ==>
+var command : command_t;
 begin
-  dispatch(queued);
-  undefine queued;
-  waiting := false;
+  command := queue[0];
+  for i : position_t do
+    if i + 1 < QUEUE then
+      queue[i] := queue[i + 1];
+    end;
+  end;
+  undefine queue[QUEUE - 1];
+  queued := queued - 1;
+  if is_urgent(command) then
+    urgent := urgent - 1;
+  end;
+  dispatch(command);
 end;
 
 ruleset clean : boolean do
@@ -374,7 +439,7 @@ end;
 -- ----------------------------------------------------------------------------
 
 rule "canary alloc"
-  canary_running() & !frame & !canary.open & !canary.failed
+  canary_running() & !frame & !canary.open & !canary.failed & !canary.stopped
   & canary.cursor < VECTORS & live < CONTEXTS & vectors_live() < CNY_LIVE
 ==>
 begin
@@ -415,10 +480,12 @@ end;
 -- that still holds the bank.
 rule "canary status"
   canary_running() & !canary.open & vectors_live() = 0
-  & (canary.failed | canary.cursor = VECTORS)
+  & (canary.failed | canary.cursor = VECTORS | canary.stopped)
 ==>
 begin
-  if canary.failed then
+  if canary.stopped & !canary.kept then
+    send_status(job.tag, STOPPED);
+  elsif canary.failed then
     send_status(job.tag, FAILED);
   else
     assert canary.checked = VECTORS "canary passed without every vector";
@@ -517,7 +584,7 @@ ruleset match : boolean do
   ==>
   begin
     assert canary_running() "vector score after the canary status";
-    if !contexts[0].aborted then
+    if !contexts[0].aborted & !canary.stopped then
       assert contexts[0].vector = canary.checked "vector score out of order or twice";
       canary.checked := canary.checked + 1;
       if !match then
@@ -552,8 +619,9 @@ begin
   epoch    := 0;
   clear_job();
   clear_pending();
-  waiting := false;
-  undefine queued;
+  undefine queue;
+  queued := 0;
+  urgent := 0;
   for t : tag_t do
     tags[t] := FREE;
   end;
@@ -598,8 +666,18 @@ invariant "epochs in message order"
 invariant "one status per command"
   forall t : tag_t do
     tags[t] = BUSY ->
-      ((waiting & queued.tag = t) | (job.busy & job.tag = t) | (pending.armed & pending.tag = t))
+      ((exists i : position_t do i < queued & queue[i].tag = t endexists)
+       | (job.busy & job.tag = t) | (pending.armed & pending.tag = t))
   endforall;
+
+invariant "urgent count"
+  urgent = urgent_queued();
+
+invariant "no canary runs with an urgent command queued"
+  (canary_running() & urgent > 0) -> canary.stopped;
+
+invariant "stopped canary starts nothing"
+  (canary_running() & canary.stopped) -> !(canary.open & canary.landed < BEATS);
 
 invariant "previous bank intact"
   previous != NO_BANK -> (previous != active & banks[previous].clean & !loading(previous));
@@ -620,4 +698,4 @@ invariant "no vector lands in a frame"
   frame -> !(canary_running() & canary.open);
 
 liveness "commands drain"
-  !waiting & !job.busy;
+  queued = 0 & !job.busy;

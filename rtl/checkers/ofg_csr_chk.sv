@@ -4,46 +4,52 @@
 // ============================================================================
 
 module ofg_csr_chk (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        wr_fire,
-    input wire        s_axil_awready,
-    input wire        s_axil_wready,
-    input wire [ 1:0] s_axil_bresp,
-    input wire        s_axil_bvalid,
-    input wire        s_axil_bready,
-    input wire        s_axil_arready,
-    input wire [31:0] s_axil_rdata,
-    input wire [ 1:0] s_axil_rresp,
-    input wire        s_axil_rvalid,
-    input wire        s_axil_rready,
-    input wire        csr_mdl_cmd_valid,
-    input wire        mdl_csr_cmd_ready,
-    input wire        csr_ist_cmd_valid,
-    input wire        ist_csr_cmd_ready,
-    input wire        csr_trg_cmd_valid,
-    input wire        trg_csr_cmd_ready,
-    input wire        mdl_csr_sts_valid,
-    input wire        csr_mdl_sts_ready,
-    input wire        ist_csr_sts_valid,
-    input wire        csr_ist_sts_ready,
-    input wire        trg_csr_sts_valid,
-    input wire        csr_trg_sts_ready,
-    input wire [ 4:0] credit_used,
-    input wire [14:0] queue_count,
-    input wire        own_pending,
-    input wire [ 4:0] status_count,
-    input wire        status_push,
-    input wire        status_full,
-    input wire        irq,
-    input wire [ 6:0] irq_status,
-    input wire [ 6:0] irq_mask_q,
-    input wire        log_enable_q,
-    input wire        log_csr_busy,
-    input wire [63:0] csr_log_base,
-    input wire [23:0] csr_log_size,
-    input wire        csr_log_size_write,
-    input wire [ 2:0] log_csr_event
+    input wire         clk,
+    input wire         rst_n,
+    input wire         wr_fire,
+    input wire         s_axil_awready,
+    input wire         s_axil_wready,
+    input wire [  1:0] s_axil_bresp,
+    input wire         s_axil_bvalid,
+    input wire         s_axil_bready,
+    input wire         s_axil_arready,
+    input wire [ 31:0] s_axil_rdata,
+    input wire [  1:0] s_axil_rresp,
+    input wire         s_axil_rvalid,
+    input wire         s_axil_rready,
+    input wire         doorbell,
+    input wire         cmd_refused,
+    input wire [255:0] desc_q,
+    input wire [255:0] csr_cmd_desc,
+    input wire         csr_mdl_urgent,
+    input wire [  4:0] urgent_count,
+    input wire         csr_mdl_cmd_valid,
+    input wire         mdl_csr_cmd_ready,
+    input wire         csr_ist_cmd_valid,
+    input wire         ist_csr_cmd_ready,
+    input wire         csr_trg_cmd_valid,
+    input wire         trg_csr_cmd_ready,
+    input wire         mdl_csr_sts_valid,
+    input wire         csr_mdl_sts_ready,
+    input wire         ist_csr_sts_valid,
+    input wire         csr_ist_sts_ready,
+    input wire         trg_csr_sts_valid,
+    input wire         csr_trg_sts_ready,
+    input wire [  4:0] credit_used,
+    input wire [ 14:0] queue_count,
+    input wire         own_pending,
+    input wire [  4:0] status_count,
+    input wire         status_push,
+    input wire         status_full,
+    input wire         irq,
+    input wire [  6:0] irq_status,
+    input wire [  6:0] irq_mask_q,
+    input wire         log_enable_q,
+    input wire         log_csr_busy,
+    input wire [ 63:0] csr_log_base,
+    input wire [ 23:0] csr_log_size,
+    input wire         csr_log_size_write,
+    input wire [  2:0] log_csr_event
 );
 
   // ==========================================================================
@@ -147,6 +153,112 @@ module ofg_csr_chk (
 
   a_status_fifo :
   assert property (@(posedge clk) disable iff (!rst_n) status_push |-> !status_full);
+
+  // ==========================================================================
+  // Urgent commands
+  // ==========================================================================
+  // Rollbacks and forced commits counted from their doorbell until mdl takes
+  // them, refused later or not.
+  function automatic bit urgent_op(input logic [255:0] desc);
+    return (desc[7:0] == 8'd4) || ((desc[7:0] == 8'd3) && desc[17]);
+  endfunction
+
+  wire urgent_in = doorbell && !cmd_refused && urgent_op(desc_q);
+  wire urgent_out = csr_mdl_cmd_valid && mdl_csr_cmd_ready && urgent_op(csr_cmd_desc);
+  int  urgent_queued;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      urgent_queued <= 0;
+    end else begin
+      urgent_queued <= urgent_queued + int'(urgent_in) - int'(urgent_out);
+    end
+  end
+
+  a_urgent_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(urgent_count) == urgent_queued);
+
+  a_urgent_in_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(urgent_count) <= int'(queue_count[4:0]));
+
+  // the flag lags a rise of the count by one cycle and follows a fall at once
+  a_urgent_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 csr_mdl_urgent == ($past(
+      urgent_queued
+  ) - int'($past(
+      urgent_out
+  )) != 0));
+
+  // the stop cycle is the cycle after BVALID of the doorbell write rises
+  a_urgent_stop_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) urgent_in |=> s_axil_bvalid && !$past(
+      s_axil_bvalid
+  ) ##1 csr_mdl_urgent);
+
+  a_urgent_low_at_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_mdl_cmd_valid && mdl_csr_cmd_ready && urgent_count == 5'd0 |-> !csr_mdl_urgent);
+
+  // ==========================================================================
+  // Queue order
+  // ==========================================================================
+  // Every accepted command reaches its unit once, in doorbell order, and a
+  // refused doorbell queues nothing.
+  localparam logic [7:0] OP_MDL_FIRST = 8'd1;
+  localparam logic [7:0] OP_MDL_LAST = 8'd4;
+  localparam logic [7:0] OP_INST_MAP = 8'd5;
+  localparam logic [7:0] OP_INST_UNMAP = 8'd6;
+  localparam logic [7:0] OP_REG_SET = 8'd7;
+  localparam logic [7:0] OP_ENG_HALT = 8'd8;
+  localparam logic [7:0] OP_ENG_RESUME = 8'd9;
+
+  wire [7:0] staged_op = desc_q[7:0];
+  wire staged_credited = doorbell && staged_op != OP_ENG_HALT && staged_op != OP_ENG_RESUME;
+  wire staged_accept = staged_credited && !cmd_refused;
+  wire [2:0] staged_unit = {
+    staged_op == OP_REG_SET,
+    staged_op == OP_INST_MAP || staged_op == OP_INST_UNMAP,
+    staged_op >= OP_MDL_FIRST && staged_op <= OP_MDL_LAST
+  };
+  wire [2:0] unit_take = {
+    csr_trg_cmd_valid && trg_csr_cmd_ready,
+    csr_ist_cmd_valid && ist_csr_cmd_ready,
+    csr_mdl_cmd_valid && mdl_csr_cmd_ready
+  };
+
+  logic [255:0] unit_queue[3][$];
+  int unit_queued[3];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int u = 0; u < 3; u++) begin
+        unit_queue[u].delete();
+        unit_queued[u] <= 0;
+      end
+    end else begin
+      for (int u = 0; u < 3; u++) begin
+        if (unit_take[u]) begin
+          a_unit_order : assert (unit_queue[u].size() != 0 && unit_queue[u][0] == csr_cmd_desc);
+          if (unit_queue[u].size() != 0) void'(unit_queue[u].pop_front());
+        end
+        if (staged_accept && staged_unit[u]) unit_queue[u].push_back(desc_q);
+        unit_queued[u] <= unit_queued[u] + int'(staged_accept && staged_unit[u]) - int'(unit_take[u]);
+      end
+    end
+  end
+
+  a_refused_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_refused |-> staged_credited && credit_used >= 5'd16);
+
+  a_mdl_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(queue_count[4:0]) == unit_queued[0]);
+
+  a_ist_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(queue_count[9:5]) == unit_queued[1]);
+
+  a_trg_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(queue_count[14:10]) == unit_queued[2]);
 
   // ==========================================================================
   // Interrupts and log registers

@@ -49,6 +49,10 @@ module ofg_mdl_chk (
     input wire [  7:0] canary_result,
     input wire         canary_bank,
     input wire         canary_running,
+    input wire         csr_mdl_urgent,
+    input wire         canary_read_start,
+    input wire         reader_draining,
+    input wire [ 15:0] mdl_csr_cny_checked,
     input wire         switch_now,
     input wire         cmd_arm,
     input wire         cmd_answer,
@@ -70,6 +74,7 @@ module ofg_mdl_chk (
 
   localparam [3:0] OP_COMMIT = 4'd3;
   localparam [7:0] RESULT_OK = 8'h00;
+  localparam [7:0] RESULT_STOPPED = 8'h25;
   localparam integer FLAG_ABORT = 2;
   localparam [1:0] STAGE_ANNOUNCE = 2'd1;
 
@@ -292,6 +297,69 @@ module ofg_mdl_chk (
 
   a_canary_done_running :
   assert property (@(posedge clk) disable iff (!rst_n) fsb_mdl_cny_done_valid |-> canary_running);
+
+  // ==========================================================================
+  // Canary stop
+  // ==========================================================================
+  // exactly one status word for every canary started
+  reg canary_open_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      canary_open_q <= 1'b0;
+    end else if (canary_start) begin
+      canary_open_q <= 1'b1;
+    end else if (canary_done) begin
+      canary_open_q <= 1'b0;
+    end
+  end
+
+  a_canary_one_start :
+  assert property (@(posedge clk) disable iff (!rst_n) canary_start |-> !canary_open_q);
+
+  a_canary_one_status :
+  assert property (@(posedge clk) disable iff (!rst_n) canary_done |-> canary_open_q);
+
+  a_canary_status_word :
+  assert property (@(posedge clk) disable iff (!rst_n) canary_done |=> mdl_csr_sts_valid);
+
+  a_urgent_no_vector :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_mdl_urgent |-> !canary_read_start && !cny_alloc && !cny_ann);
+
+  a_urgent_start_stops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      canary_start && csr_mdl_urgent |-> ##2 canary_done && canary_result == RESULT_STOPPED);
+
+  a_stopped_detail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      canary_done && canary_result == RESULT_STOPPED |->
+      ofg_mdl.sts_push_word[7:0] == mdl_csr_cny_checked[7:0]);
+
+  a_stopped_flag_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      canary_done && canary_result == RESULT_STOPPED |=> !canary_q[$past(
+      canary_bank
+  )]);
+
+  // comparisons after the stop cycle are not counted
+  a_stopped_checked_still :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ofg_mdl.u_canary.stopped_q && !canary_start |=> $stable(
+      mdl_csr_cny_checked
+  ));
+
+  a_checked_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      canary_running |-> mdl_csr_cny_checked <= ofg_mdl.u_canary.count_q);
+
+  // no read command starts while discarded responses are outstanding
+  a_drain_before_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reader_draining |-> !load_start && !canary_start && !canary_read_start);
+
+  a_drain_no_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) reader_draining |-> !ofg_mdl.beat_valid);
 
   // ==========================================================================
   // Status and reads

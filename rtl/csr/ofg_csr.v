@@ -74,6 +74,8 @@ module ofg_csr (
     input  wire [ 31:0] mdl_csr_cny_index,
     input  wire [ 31:0] mdl_csr_cny_expected,
     input  wire [ 31:0] mdl_csr_cny_score,
+    input  wire [ 15:0] mdl_csr_cny_checked,
+    output wire         csr_mdl_urgent,
 
     // decision log ring
     output wire        csr_log_enable,
@@ -147,7 +149,7 @@ module ofg_csr (
                (addr == OFG_REG_ENGINE) | (addr == OFG_REG_BANKS) |
                (addr == OFG_REG_CYCLE_LO) | (addr == OFG_REG_CYCLE_HI) |
                (addr == OFG_REG_CANARY_INDEX) | (addr == OFG_REG_CANARY_EXPECTED) |
-               (addr == OFG_REG_CANARY_SCORE) |
+               (addr == OFG_REG_CANARY_SCORE) | (addr == OFG_REG_CANARY_CHECKED) |
                (addr[15:5] == OFG_REG_DESC0[15:5]) |
                (addr == OFG_REG_DOORBELL) | (addr == OFG_REG_CREDIT) |
                (addr == OFG_REG_STATUS) | (addr == OFG_REG_STATUS_CNT) |
@@ -189,6 +191,7 @@ module ofg_csr (
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [14:0] queue_count;
+  wire [4:0] urgent_count;
   wire own_pending;
   wire status_full;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -398,6 +401,8 @@ module ofg_csr (
       .trg_csr_sts_valid(trg_csr_sts_valid),
       .csr_trg_sts_ready(csr_trg_sts_ready),
       .trg_csr_sts_word (trg_csr_sts_word),
+      .csr_mdl_urgent   (csr_mdl_urgent),
+      .urgent_count     (urgent_count),
       .queue_count      (queue_count),
       .own_pending      (own_pending),
       .status_push      (status_push),
@@ -591,6 +596,7 @@ module ofg_csr (
         OFG_REG_CANARY_INDEX:    rd_value = mdl_csr_cny_index;
         OFG_REG_CANARY_EXPECTED: rd_value = mdl_csr_cny_expected;
         OFG_REG_CANARY_SCORE:    rd_value = mdl_csr_cny_score;
+        OFG_REG_CANARY_CHECKED:  rd_value = {16'd0, mdl_csr_cny_checked};
         OFG_REG_LOG_CTRL:        rd_value = {31'd0, log_enable_q};
         OFG_REG_LOG_STATUS:      rd_value = {29'd0, log_error_q, log_csr_full, log_csr_busy};
         OFG_REG_LOG_BASE_LO:     rd_value = {log_base_q[31:4], 4'd0};

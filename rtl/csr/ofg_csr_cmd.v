@@ -37,6 +37,10 @@ module ofg_csr_cmd (
     output wire         csr_trg_sts_ready,
     input  wire [ 31:0] trg_csr_sts_word,
 
+    // urgent model commands queued
+    output wire       csr_mdl_urgent,
+    output wire [4:0] urgent_count,
+
     // accounting, for the checker
     output wire [14:0] queue_count,
     output wire        own_pending,
@@ -83,6 +87,16 @@ module ofg_csr_cmd (
     end
   endfunction
 
+  // rollback or forced commit
+  function urgent_desc;
+    input [255:0] desc;
+    begin
+      urgent_desc = (desc[OFG_CMD_OP_LSB+:8] == {4'd0, OFG_OP_MDL_ROLLBACK}) |
+                    ((desc[OFG_CMD_OP_LSB+:8] == {4'd0, OFG_OP_MDL_COMMIT}) &
+                     desc[OFG_CMD_FORCE_BIT]);
+    end
+  endfunction
+
   // ==========================================================================
   // Doorbell decode
   // ==========================================================================
@@ -95,6 +109,7 @@ module ofg_csr_cmd (
   wire             op_ist = (op == {4'd0, OFG_OP_INST_MAP}) | (op == {4'd0, OFG_OP_INST_UNMAP});
   wire             op_trg = (op == {4'd0, OFG_OP_REG_SET});
   wire             op_bad = !(op_mdl | op_ist | op_trg | op_halt | op_resume);
+  wire             op_urgent = urgent_desc(staged);
 
   reg  [      4:0] used_q;
   reg              halt_q;
@@ -193,6 +208,33 @@ module ofg_csr_cmd (
     end
   end
 
+  // ==========================================================================
+  // Urgent commands
+  // ==========================================================================
+  // The flag to mdl rises one cycle after the count, in the cycle after
+  // BVALID of the doorbell, and falls in the cycle after mdl takes the last
+  // urgent command, before mdl can take the next one.
+  reg [4:0] urgent_count_q;
+  reg urgent_q;
+
+  wire offer_urgent = urgent_desc(offer_desc_q);
+  wire urgent_push = accept_unit[MDL] & op_urgent;
+  wire urgent_take = taken[MDL] & offer_urgent;
+  wire [4:0] urgent_left = urgent_count_q - {4'd0, urgent_take};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      urgent_count_q <= 5'd0;
+      urgent_q       <= 1'b0;
+    end else begin
+      urgent_count_q <= urgent_left + {4'd0, urgent_push};
+      urgent_q       <= (urgent_left != 5'd0);
+    end
+  end
+
+  assign csr_mdl_urgent    = urgent_q;
+  assign urgent_count      = urgent_count_q;
+
   assign csr_cmd_desc      = offer_desc_q;
   assign csr_mdl_cmd_valid = offer_q[MDL];
   assign csr_ist_cmd_valid = offer_q[IST];
@@ -203,14 +245,16 @@ module ofg_csr_cmd (
   // ==========================================================================
   // csr answers a bad opcode itself. Its word goes ahead of the units, and
   // the credit rule keeps the status FIFO from ever being full here.
+  // mdl words go ahead of ist and trg, so a canary status reaches the FIFO a
+  // fixed number of cycles after its last comparison. mdl writes at most one
+  // word per command, so ist and trg are never starved.
   reg own_valid_q;
   reg [31:0] own_word_q;
   reg [1:0] sts_first_q;
 
   wire [UNITS-1:0] sts_valid = {trg_csr_sts_valid, ist_csr_sts_valid, mdl_csr_sts_valid};
-  wire [UNITS-1:0] sts_grant = rr_pick(
-      sts_valid, sts_first_q
-  ) & {UNITS{!own_valid_q & !status_full}};
+  wire [UNITS-1:0] sts_pick = sts_valid[MDL] ? 3'b001 : rr_pick(sts_valid, sts_first_q);
+  wire [UNITS-1:0] sts_grant = sts_pick & {UNITS{!own_valid_q & !status_full}};
   wire own_push = own_valid_q & !status_full;
 
   wire [31:0] sts_word = own_valid_q ? own_word_q :

@@ -19,6 +19,7 @@ module ofg_mdl (
     output wire [ 31:0] mdl_csr_sts_word,
     output wire [ 31:0] mdl_csr_engine,
     output wire [ 31:0] mdl_csr_banks,
+    input  wire         csr_mdl_urgent,
 
     // message start and release
     input  wire        msg_mdl_start,
@@ -56,6 +57,7 @@ module ofg_mdl (
     output wire [ 31:0] mdl_csr_cny_index,
     output wire [ 31:0] mdl_csr_cny_expected,
     output wire [ 31:0] mdl_csr_cny_score,
+    output wire [ 15:0] mdl_csr_cny_checked,
 
     // profile writes
     output wire         mdl_pw_valid,
@@ -223,7 +225,12 @@ module ofg_mdl (
   // The loader and the canary share one read engine. Model commands run one
   // at a time, so the owner is the command that runs.
   wire         reader_busy;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire         reader_draining;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [  1:0] reader_error;
+  wire [  1:0] reader_error_now;
   wire         beat_valid;
   wire         beat_ready;
   wire [127:0] beat_data;
@@ -231,6 +238,7 @@ module ofg_mdl (
   wire         canary_beat_ready;
   wire         canary_read_start;
   wire [ 63:0] canary_read_addr;
+  wire         canary_read_discard;
   reg          load_start;
   reg          canary_start;
   wire         canary_running;
@@ -247,8 +255,11 @@ module ofg_mdl (
       .start        (read_start),
       .start_addr   (read_addr),
       .start_beats  (read_beats),
+      .discard      (canary_read_discard),
       .busy         (reader_busy),
+      .draining     (reader_draining),
       .error_resp   (reader_error),
+      .error_now    (reader_error_now),
       .beat_valid   (beat_valid),
       .beat_ready   (beat_ready),
       .beat_data    (beat_data),
@@ -325,6 +336,7 @@ module ofg_mdl (
   wire [23:0] mismatch_expected;
   wire [23:0] mismatch_score;
   wire        mismatch_seen;
+  wire [15:0] canary_checked;
 
   ofg_mdl_canary u_canary (
       .clk                    (clk),
@@ -342,11 +354,14 @@ module ofg_mdl (
       .mismatch_expected      (mismatch_expected),
       .mismatch_score         (mismatch_score),
       .mismatch_seen          (mismatch_seen),
+      .checked                (canary_checked),
       .rx_busy                (rx_busy),
+      .urgent                 (csr_mdl_urgent),
       .read_start             (canary_read_start),
       .read_addr              (canary_read_addr),
+      .read_discard           (canary_read_discard),
       .reader_busy            (reader_busy),
-      .reader_error           (reader_error),
+      .reader_error           (reader_error_now),
       .beat_valid             (beat_valid && !loading_q),
       .beat_ready             (canary_beat_ready),
       .beat_data              (beat_data),
@@ -377,6 +392,10 @@ module ofg_mdl (
   assign mdl_csr_cny_index = {mismatch_seen, 15'd0, mismatch_index};
   assign mdl_csr_cny_expected = {{8{mismatch_expected[23]}}, mismatch_expected};
   assign mdl_csr_cny_score = {{8{mismatch_score[23]}}, mismatch_score};
+  assign mdl_csr_cny_checked = canary_checked;
+
+  wire [7:0] canary_detail = (canary_result == OFG_ST_MISMATCH) ? mismatch_index[7:0] :
+                             (canary_result == OFG_ST_STOPPED) ? canary_checked[7:0] : 8'd0;
 
   // ==========================================================================
   // Command decode
@@ -488,12 +507,7 @@ module ofg_mdl (
       sts_push_word = status_word(OFG_OP_MDL_LOAD, job_tag_q, load_result, 8'd0);
     end else if (canary_done) begin
       sts_push = 1'b1;
-      sts_push_word = status_word(
-        OFG_OP_MDL_CANARY,
-        job_tag_q,
-        canary_result,
-        (canary_result == OFG_ST_MISMATCH) ? mismatch_index[7:0] : 8'd0
-      );
+      sts_push_word = status_word(OFG_OP_MDL_CANARY, job_tag_q, canary_result, canary_detail);
     end else if (cmd_supersede) begin
       sts_push      = 1'b1;
       sts_push_word = status_word(armed_op_q, armed_tag_q, OFG_ST_SUPERSEDED, 8'd0);

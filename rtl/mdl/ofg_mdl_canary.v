@@ -21,13 +21,16 @@ module ofg_mdl_canary (
     output reg  [23:0] mismatch_expected,
     output reg  [23:0] mismatch_score,
     output reg         mismatch_seen,
+    output wire [15:0] checked,
 
-    // receive activity
+    // receive activity and urgent commands
     input wire rx_busy,
+    input wire urgent,
 
     // vector reads
     output wire         read_start,
     output wire [ 63:0] read_addr,
+    output wire         read_discard,
     input  wire         reader_busy,
     input  wire [  1:0] reader_error,
     input  wire         beat_valid,
@@ -104,8 +107,14 @@ module ofg_mdl_canary (
   reg  [INDEX_W-1:0] cursor_q;
   reg  [INDEX_W-1:0] checked_q;
   reg  [ LIVE_W-1:0] live_q;
+  reg                stopped_q;
 
-  wire               stop = failed_q | error_q;
+  // An urgent command halts the run from its first cycle. Comparisons of
+  // that cycle still count, later ones do not.
+  wire               halt = urgent | stopped_q;
+  wire               stop_now = run_q & urgent & ~stopped_q;
+  wire               stop = failed_q | error_q | halt;
+  wire               read_error;
 
   // Running covers the status cycle, so no command is taken beside it.
   assign running = run_q | done;
@@ -130,6 +139,8 @@ module ofg_mdl_canary (
   assign read_start = run_q & ~stop & ~read_open_q & ~reader_busy & (read_index_q != count_q) &
                       ~slot_full_q[fill_slot_q];
   assign read_addr = read_addr_q;
+  assign read_error = read_open_q & (reader_error != 2'b00) & ~stopped_q;
+  assign read_discard = stop_now & read_open_q;
   assign beat_ready = read_open_q;
 
   // ==========================================================================
@@ -164,7 +175,7 @@ module ofg_mdl_canary (
   wire alloc_valid = run_q & ~stop & (stage_q == ST_IDLE) & slot_full_q[run_slot_q] & quiet &
                      (live_q != LIVE[LIVE_W-1:0]) & (cursor_q != count_q);
   wire alloc_fire = alloc_valid & fsb_mdl_cny_alloc_ready;
-  wire ann_valid = (stage_q == ST_ANNOUNCE) & quiet;
+  wire ann_valid = (stage_q == ST_ANNOUNCE) & quiet & ~halt;
   wire ann_fire = ann_valid & fsb_mdl_cny_ann_ready;
   wire end_valid = ((stage_q == ST_ENDING) | (stage_q == ST_DRAIN)) & ~land_s1 & ~land_s2;
   wire end_abort = (stage_q == ST_DRAIN);
@@ -226,7 +237,7 @@ module ofg_mdl_canary (
 
   wire               head_aborted = live_aborted_q[live_rd_q];
   wire               head_match = (fsb_mdl_cny_done_score == live_expect_q[live_rd_q]);
-  wire               head_check = fsb_mdl_cny_done_valid & ~head_aborted;
+  wire               head_check = fsb_mdl_cny_done_valid & ~head_aborted & ~stopped_q;
   wire               end_fire = end_valid;
 
   always @(posedge clk) begin
@@ -256,6 +267,7 @@ module ofg_mdl_canary (
       cursor_q          <= {INDEX_W{1'b0}};
       checked_q         <= {INDEX_W{1'b0}};
       live_q            <= {LIVE_W{1'b0}};
+      stopped_q         <= 1'b0;
       read_addr_q       <= 64'd0;
       read_index_q      <= {INDEX_W{1'b0}};
       read_open_q       <= 1'b0;
@@ -293,6 +305,7 @@ module ofg_mdl_canary (
         error_q           <= 1'b0;
         cursor_q          <= {INDEX_W{1'b0}};
         checked_q         <= {INDEX_W{1'b0}};
+        stopped_q         <= urgent;
         read_addr_q       <= start_src;
         read_index_q      <= {INDEX_W{1'b0}};
         fill_slot_q       <= 1'b0;
@@ -316,14 +329,20 @@ module ofg_mdl_canary (
           slot_score_q[fill_slot_q] <= beat_data[23:0];
         end
       end
+      if (stop_now) begin
+        stopped_q <= 1'b1;
+      end
+
+      // An error response seen by the stop cycle still decides the result.
+      if ((read_end | stop_now) & read_error) begin
+        if (!error_q) begin
+          error_code_q <= (reader_error == RESP_SLVERR) ? OFG_LD_SLVERR : OFG_LD_DECERR;
+        end
+        error_q <= 1'b1;
+      end
       if (read_end) begin
         read_open_q <= 1'b0;
-        if (reader_error != 2'b00) begin
-          if (!error_q) begin
-            error_code_q <= (reader_error == RESP_SLVERR) ? OFG_LD_SLVERR : OFG_LD_DECERR;
-          end
-          error_q <= 1'b1;
-        end else if (fill_beat_q == VECTOR_BEATS_B) begin
+        if ((reader_error == 2'b00) && !halt && (fill_beat_q == VECTOR_BEATS_B)) begin
           slot_full_q[fill_slot_q] <= 1'b1;
           fill_slot_q              <= ~fill_slot_q;
           read_index_q             <= read_index_q + 16'd1;
@@ -345,7 +364,7 @@ module ofg_mdl_canary (
           end
         end
         ST_ANNOUNCE: begin
-          if (!quiet) begin
+          if (!quiet || halt) begin
             stage_q <= ST_DRAIN;
           end else if (ann_fire) begin
             beat_q <= beat_q + 4'd1;
@@ -407,12 +426,16 @@ module ofg_mdl_canary (
           result <= OFG_ST_MISMATCH;
         end else if (error_q) begin
           result <= error_code_q;
-        end else begin
+        end else if (checked_q == count_q) begin
           result <= OFG_ST_OK;
+        end else begin
+          result <= OFG_ST_STOPPED;
         end
       end
     end
   end
+
+  assign checked = checked_q;
 
   // The done carries fsb's own abort mark, which the checker compares with
   // the vector's record.

@@ -14,8 +14,11 @@ module ofg_mdl_reader #(
     input  wire        start,
     input  wire [63:0] start_addr,
     input  wire [15:0] start_beats,
+    input  wire        discard,
     output wire        busy,
+    output wire        draining,
     output reg  [ 1:0] error_resp,
+    output wire [ 1:0] error_now,
 
     // beats out
     output wire         beat_valid,
@@ -56,6 +59,7 @@ module ofg_mdl_reader #(
   reg [ 4:0] inflight_q;
   reg [15:0] beats_left_q;
   reg        stop_issue_q;
+  reg        discard_q;
 
   localparam [8:0] BURST_BEATS = MAX_BURST[8:0];
   localparam [4:0] INFLIGHT_MAX = MAX_INFLIGHT[4:0];
@@ -67,7 +71,7 @@ module ofg_mdl_reader #(
   wire r_fire = m_axi_rvalid && m_axi_rready;
   wire burst_done = r_fire && m_axi_rlast;
   wire        can_issue   = !ar_valid_q && (issue_left_q != 16'd0) && !stop_issue_q &&
-                            (inflight_q < INFLIGHT_MAX);
+                            !discard && (inflight_q < INFLIGHT_MAX);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,14 +120,15 @@ module ofg_mdl_reader #(
   // ==========================================================================
   // Every burst uses ID 0, so beats return in request order. After an error
   // response no new burst is issued, the bursts in flight are drained and
-  // their beats are dropped.
-  reg  [127:0] skid_data_q                                                              [0:1];
+  // their beats are dropped. A discard does the same at once and also empties
+  // the skid buffer.
+  reg  [127:0] skid_data_q                                                [0:1];
   reg  [  1:0] skid_count_q;
   reg          skid_rd_q;
   reg          skid_wr_q;
-
+  wire         keep = (error_resp == RESP_OKAY) && !discard && !discard_q;
   wire         pop = beat_valid && beat_ready;
-  wire         push = r_fire && (error_resp == RESP_OKAY) && (m_axi_rresp == RESP_OKAY);
+  wire         push = r_fire && (m_axi_rresp == RESP_OKAY) && keep;
 
   assign m_axi_rready = rst_n && (skid_count_q != 2'd2);
 
@@ -141,25 +146,36 @@ module ofg_mdl_reader #(
       error_resp   <= RESP_OKAY;
       beats_left_q <= 16'd0;
       stop_issue_q <= 1'b0;
+      discard_q    <= 1'b0;
     end else begin
-      if (push) begin
-        skid_wr_q <= ~skid_wr_q;
+      if (discard) begin
+        skid_wr_q    <= 1'b0;
+        skid_rd_q    <= 1'b0;
+        skid_count_q <= 2'd0;
+      end else begin
+        if (push) begin
+          skid_wr_q <= ~skid_wr_q;
+        end
+        if (pop) begin
+          skid_rd_q <= ~skid_rd_q;
+        end
+        case ({
+          push, pop
+        })
+          2'b10:   skid_count_q <= skid_count_q + 2'd1;
+          2'b01:   skid_count_q <= skid_count_q - 2'd1;
+          default: skid_count_q <= skid_count_q;
+        endcase
       end
-      if (pop) begin
-        skid_rd_q <= ~skid_rd_q;
-      end
-      case ({
-        push, pop
-      })
-        2'b10:   skid_count_q <= skid_count_q + 2'd1;
-        2'b01:   skid_count_q <= skid_count_q - 2'd1;
-        default: skid_count_q <= skid_count_q;
-      endcase
 
       if (start) begin
         error_resp   <= RESP_OKAY;
         beats_left_q <= start_beats;
         stop_issue_q <= 1'b0;
+        discard_q    <= 1'b0;
+      end else if (discard) begin
+        stop_issue_q <= 1'b1;
+        discard_q    <= 1'b1;
       end else begin
         if (r_fire) begin
           beats_left_q <= beats_left_q - 16'd1;
@@ -173,7 +189,12 @@ module ofg_mdl_reader #(
   end
 
   assign beat_valid = skid_count_q != 2'd0;
+  assign draining = discard_q && busy;
   assign beat_data = skid_data_q[skid_rd_q];
+
+  // error response of this cycle's beat included
+  assign error_now = (error_resp != RESP_OKAY) ? error_resp :
+                     (r_fire && !discard_q) ? m_axi_rresp : RESP_OKAY;
 
   // busy until every issued burst has returned and the skid is empty
   assign busy = (beats_left_q != 16'd0 && !(stop_issue_q && inflight_q == 5'd0 && !ar_valid_q))

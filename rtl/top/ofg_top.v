@@ -297,6 +297,8 @@ module ofg_top (
   wire [                          31:0] mdl_csr_cny_index;
   wire [                          31:0] mdl_csr_cny_expected;
   wire [                          31:0] mdl_csr_cny_score;
+  wire [                          15:0] mdl_csr_cny_checked;
+  wire                                  csr_mdl_urgent;
 
   // trg events
   wire [              OFG_TRG_EV_W-1:0] trg_csr_event;
@@ -769,6 +771,7 @@ module ofg_top (
       .mdl_csr_sts_word       (mdl_csr_sts_word),
       .mdl_csr_engine         (mdl_csr_engine),
       .mdl_csr_banks          (mdl_csr_banks),
+      .csr_mdl_urgent         (csr_mdl_urgent),
       .msg_mdl_start          (msg_mdl_start),
       .msg_mdl_seq            (msg_mdl_seq),
       .mdl_msg_bank           (mdl_msg_bank),
@@ -802,6 +805,7 @@ module ofg_top (
       .mdl_csr_cny_index      (mdl_csr_cny_index),
       .mdl_csr_cny_expected   (mdl_csr_cny_expected),
       .mdl_csr_cny_score      (mdl_csr_cny_score),
+      .mdl_csr_cny_checked    (mdl_csr_cny_checked),
       .mdl_pw_valid           (mdl_pw_valid),
       .mdl_pw_table           (mdl_pw_table),
       .mdl_pw_bank            (mdl_pw_bank),
@@ -896,6 +900,8 @@ module ofg_top (
       .mdl_csr_cny_index   (mdl_csr_cny_index),
       .mdl_csr_cny_expected(mdl_csr_cny_expected),
       .mdl_csr_cny_score   (mdl_csr_cny_score),
+      .mdl_csr_cny_checked (mdl_csr_cny_checked),
+      .csr_mdl_urgent      (csr_mdl_urgent),
       .csr_log_enable      (csr_log_enable),
       .csr_log_base        (csr_log_base),
       .csr_log_size        (csr_log_size),

@@ -5,6 +5,8 @@
 
 from dataclasses import dataclass
 
+from . import params as p
+
 VECTOR_BYTES = 144
 FEATURES = 64
 SCORE_BYTES = 3
@@ -70,3 +72,56 @@ def first_mismatch(profile, vectors):
         if score != signed24(vector.expected):
             return Mismatch(index, signed24(vector.expected), score)
     return None
+
+
+# ----------------------------------------------------------------------------
+# Canary run and its stop
+# ----------------------------------------------------------------------------
+@dataclass
+class Outcome:
+    code: int
+    detail: int
+    checked: int
+    mismatch: Mismatch = None
+
+    @property
+    def passed(self):
+        return self.code == p.OFG_ST_OK
+
+
+@dataclass
+class CanaryRun:
+    """A canary that passed its checks, with its result fixed by the vectors.
+
+    The run has not ended until it is finished or stopped. The number of
+    vectors compared by the stop cycle is not a transaction-level fact, so the
+    stop takes it from the caller.
+    """
+    bank: int
+    tag: int
+    count: int
+    mismatch: Mismatch = None
+
+    @classmethod
+    def of(cls, profile, vectors, bank, tag):
+        return cls(bank, tag, len(vectors), first_mismatch(profile, vectors))
+
+    def finished(self):
+        if self.mismatch is not None:
+            return Outcome(p.OFG_ST_MISMATCH, self.mismatch.index & 0xFF, None, self.mismatch)
+        return Outcome(p.OFG_ST_OK, 0, self.count)
+
+    def known_after(self, compared):
+        """True when compared vectors fix the result: all of them, or a mismatch."""
+        if self.mismatch is not None and self.mismatch.index < compared:
+            return True
+        return compared >= self.count
+
+    def stopped(self, compared):
+        """Outcome of a stop once compared vectors have been compared."""
+        if not 0 <= compared <= self.count:
+            raise ValueError(f"{compared} vectors compared of {self.count}")
+        if self.known_after(compared):
+            return self.finished()
+        return Outcome(p.OFG_ST_STOPPED, compared & 0xFF, compared)
+

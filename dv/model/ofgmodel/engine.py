@@ -6,7 +6,7 @@
 from dataclasses import dataclass, field
 
 from . import params as p
-from .canary import first_mismatch
+from .canary import CanaryRun, Outcome
 from .ensemble import decide, early_decision_step, resolution_steps
 from .feed import FeedConfig, split_datagram
 from .frames import RxConfig, rx_check
@@ -85,6 +85,34 @@ class Bank:
 
 
 @dataclass
+class Command:
+    """A model command as mdl takes it from the queue."""
+    op: int
+    tag: int
+    bank: int = 0
+    force: bool = False
+    at_seq: int = None
+    image: bytes = None
+    length: int = None
+    crc: int = None
+    vectors: list = None
+    count: int = None
+    source: int = 0
+
+    @property
+    def urgent(self):
+        return self.op == p.OFG_OP_MDL_ROLLBACK or (self.op == p.OFG_OP_MDL_COMMIT and self.force)
+
+
+@dataclass
+class Written:
+    tag: int
+    op: int
+    code: int
+    detail: int = 0
+
+
+@dataclass
 class Regulator:
     sigma: int = 0
     num: int = 0
@@ -112,6 +140,12 @@ class Engine:
         self.frames = 0
         self.switches = []
         self.deferred = {}
+        self.queue = []
+        self.urgent = 0
+        self.running = None
+        self.written = []
+        self.armed_ops = {}
+        self.canary_outcome = None
 
     # commands ---------------------------------------------------------------
     def load(self, bank, image, length=None, crc=None):
@@ -135,9 +169,7 @@ class Engine:
             return p.OFG_ST_NO_CANARY
         if self.active == bank:
             return p.OFG_ST_ACTIVE
-        if self.armed is not None:
-            self.deferred[self.armed[2]] = p.OFG_ST_SUPERSEDED
-        self.armed = (bank, at_seq, tag)
+        self._arm(bank, at_seq, tag, p.OFG_OP_MDL_COMMIT)
         return None
 
     def inst_map(self, key, slot, group, enable=True, reset_state=True):
@@ -159,28 +191,60 @@ class Engine:
         """
         if self.previous is None:
             return p.OFG_ST_NO_PREVIOUS
+        self._arm(self.previous, None, tag, p.OFG_OP_MDL_ROLLBACK)
+        return None
+
+    def _arm(self, bank, at_seq, tag, op):
         if self.armed is not None:
-            self.deferred[self.armed[2]] = p.OFG_ST_SUPERSEDED
-        self.armed = (self.previous, None, tag)
+            replaced = self.armed[2]
+            self.deferred[replaced] = p.OFG_ST_SUPERSEDED
+            self._write(replaced, self.armed_ops.pop(replaced, None), p.OFG_ST_SUPERSEDED)
+        self.armed = (bank, at_seq, tag)
+        self.armed_ops[tag] = op
+
+    def canary_refusal(self, bank, count, source=0):
+        if not 0 < count <= 0xFFFF or source & 0xF:
+            return p.OFG_ST_BAD_ARG
+        if not self.banks[bank].clean:
+            return p.OFG_ST_NOT_CLEAN
+        if self.active == bank:
+            return p.OFG_ST_ACTIVE
+        if self.armed is not None:
+            return p.OFG_ST_BUSY
         return None
 
     def canary(self, bank, vectors, count=None, source=0):
-        """Status code and the first mismatch (index, expected, score) or None."""
+        """Status code and the first mismatch (index, expected, score) or None,
+        for a canary that runs to its end."""
         count = len(vectors) if count is None else count
-        if not 0 < count <= 0xFFFF or source & 0xF:
-            return p.OFG_ST_BAD_ARG, None
-        if not self.banks[bank].clean:
-            return p.OFG_ST_NOT_CLEAN, None
-        if self.active == bank:
-            return p.OFG_ST_ACTIVE, None
-        if self.armed is not None:
-            return p.OFG_ST_BUSY, None
+        refusal = self.canary_refusal(bank, count, source)
+        if refusal is not None:
+            return refusal, None
         self.banks[bank].canary = False
-        mismatch = first_mismatch(self.banks[bank].profile, vectors[:count])
-        if mismatch is not None:
-            return p.OFG_ST_MISMATCH, mismatch
-        self.banks[bank].canary = True
-        return p.OFG_ST_OK, None
+        outcome = CanaryRun.of(self.banks[bank].profile, vectors[:count], bank, None).finished()
+        self._canary_result(bank, outcome)
+        return outcome.code, outcome.mismatch
+
+    def _canary_result(self, bank, outcome):
+        self.canary_outcome = outcome
+        if outcome.passed:
+            self.banks[bank].canary = True
+
+    def canary_registers(self):
+        """CANARY_CHECKED, CANARY_INDEX, CANARY_EXPECTED and CANARY_SCORE after
+        the last canary; None where the specification leaves the value open.
+
+        After a mismatch the vector context behind the mismatching one may
+        still be compared, so CANARY_CHECKED is open there.
+        """
+        outcome = self.canary_outcome
+        if outcome is None:
+            return 0, 0, 0, 0
+        if outcome.mismatch is None:
+            return outcome.checked, 0, 0, 0
+        mismatch = outcome.mismatch
+        return (None, 0x8000_0000 | mismatch.index, mismatch.expected & 0xFFFF_FFFF,
+                mismatch.score & 0xFFFF_FFFF)
 
     def halt(self):
         self.halted = True
@@ -191,6 +255,74 @@ class Engine:
     def take_deferred(self):
         deferred, self.deferred = self.deferred, {}
         return deferred
+
+    # queued model commands ---------------------------------------------------
+    def post(self, command, compared=0):
+        """Doorbell of a model command; mdl takes the queue in order.
+
+        An urgent command counts from its doorbell, refused later or not, and
+        stops a running canary. compared is the number of that canary's vectors
+        compared by the stop cycle, which only the scenario knows.
+        """
+        self.queue.append(command)
+        if command.urgent:
+            self.urgent += 1
+            if self.running is not None:
+                self._end_canary(self.running.stopped(compared))
+        self._dispatch()
+
+    def canary_ends(self):
+        """The running canary reaches its own end, with no stop."""
+        if self.running is None:
+            raise RuntimeError("no canary running")
+        self._end_canary(self.running.finished())
+        self._dispatch()
+
+    def take_written(self):
+        written, self.written = self.written, []
+        return written
+
+    def _write(self, tag, op, code, detail=0):
+        self.written.append(Written(tag, op, code, detail))
+
+    def _end_canary(self, outcome):
+        run, self.running = self.running, None
+        self._canary_result(run.bank, outcome)
+        self._write(run.tag, p.OFG_OP_MDL_CANARY, outcome.code, outcome.detail)
+
+    def _dispatch(self):
+        while self.queue and self.running is None:
+            command = self.queue.pop(0)
+            if command.urgent:
+                self.urgent -= 1
+            self._take(command)
+
+    def _take(self, command):
+        op, tag, bank = command.op, command.tag, command.bank
+        code = None
+        if op == p.OFG_OP_MDL_LOAD:
+            code = self.load(bank, command.image, command.length, command.crc)
+        elif op == p.OFG_OP_MDL_CANARY:
+            count = len(command.vectors) if command.count is None else command.count
+            code = self.canary_refusal(bank, count, command.source)
+            if code is None:
+                self.banks[bank].canary = False
+                # a canary that meets a queued urgent command ends at once
+                if self.urgent:
+                    self.running = CanaryRun(bank, tag, count)
+                    self._end_canary(Outcome(p.OFG_ST_STOPPED, 0, 0))
+                else:
+                    self.running = CanaryRun.of(self.banks[bank].profile,
+                                                command.vectors[:count], bank, tag)
+                return
+        elif op == p.OFG_OP_MDL_COMMIT:
+            code = self.commit(bank, tag, command.at_seq, command.force)
+        elif op == p.OFG_OP_MDL_ROLLBACK:
+            code = self.rollback(tag)
+        else:
+            raise ValueError(f"not a model command: {op}")
+        if code is not None:
+            self._write(tag, op, code)
 
     # message start -----------------------------------------------------------
     def _start(self, seq):
@@ -203,6 +335,7 @@ class Engine:
                 self.epoch = (self.epoch + 1) & EPOCH_MASK
                 self.armed = None
                 self.deferred[tag] = p.OFG_ST_OK
+                self._write(tag, self.armed_ops.pop(tag, None), p.OFG_ST_OK)
                 self.switches.append((seq, bank, self.epoch))
         return self.active, self.epoch
 

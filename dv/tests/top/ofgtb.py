@@ -76,6 +76,8 @@ class Testbench:
         self.frame_results = []
         self.count_check = True
         self.canary_expected = None
+        self.status_log = []
+        self.rung = []
 
         self.model = Engine(rx=RxConfig())
         self.board = Scoreboard(self.log, strict=strict)
@@ -188,6 +190,8 @@ class Testbench:
         self.model.reset()
         self.board.reset()
         self.statuses.clear()
+        self.status_log.clear()
+        self.rung.clear()
         self.records.clear()
         self.valid_since = None
 
@@ -228,13 +232,16 @@ class Testbench:
     async def doorbell(self, words):
         for index, word in enumerate(words):
             await self.write(p.OFG_REG_DESC0 + 4 * index, word)
-        return await self.write(p.OFG_REG_DOORBELL, 1)
+        response = await self.write(p.OFG_REG_DOORBELL, 1)
+        self.rung.append((words[0] >> p.OFG_CMD_TAG_LSB & 0xFF, words[0] & 0xFF, response))
+        return response
 
     async def poll_status(self):
         word, _resp = await self.read(p.OFG_REG_STATUS)
         status = host.Status.decode(word)
         if status.valid:
             self.statuses[status.tag] = status
+            self.status_log.append((self.cycle, status))
         return status
 
     async def wait_status(self, tag, cycles=12000):

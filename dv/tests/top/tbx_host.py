@@ -5,11 +5,13 @@
 
 from dataclasses import dataclass
 
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.axi.constants import AxiResp
 
 from ofgmodel import host
 from ofgmodel import params as p
-from ofgmodel.engine import Bank
+from ofgmodel.engine import Bank, Command
 from ofgmodel.ensemble import shape_trees
 
 COUNTER_NAMES = {
@@ -336,3 +338,213 @@ async def check_canary_result(tb, status):
         tb.board.error("canary result (detail, CANARY_INDEX, CANARY_EXPECTED, CANARY_SCORE) "
                        f"{tuple(hex(value) for value in seen)}, expected "
                        f"{tuple(hex(value) for value in wanted)}")
+
+
+# ----------------------------------------------------------------------------
+# Queued model commands, posted to the model at their doorbell
+# ----------------------------------------------------------------------------
+def load_command(tb, bank, image, crc=None):
+    from ofgmodel.image import image_crc
+
+    address = load_address(tb)
+    tb.ram.write(address, image)
+    crc = image_crc(image) if crc is None else crc
+    return Command(p.OFG_OP_MDL_LOAD, tb.next_tag(), bank=bank, image=image, length=len(image),
+                   crc=crc, source=address)
+
+
+def canary_command(tb, bank, vectors, slot=0, count=None):
+    from ofgmodel.canary import vector_memory
+
+    source = CANARY_BASE + CANARY_STRIDE * slot
+    tb.ram.write(source, vector_memory(vectors))
+    return Command(p.OFG_OP_MDL_CANARY, tb.next_tag(), bank=bank, vectors=list(vectors),
+                   count=count, source=source)
+
+
+def commit_command(tb, bank, force, at_seq=None):
+    return Command(p.OFG_OP_MDL_COMMIT, tb.next_tag(), bank=bank, force=force, at_seq=at_seq)
+
+
+def rollback_command(tb):
+    return Command(p.OFG_OP_MDL_ROLLBACK, tb.next_tag())
+
+
+def descriptor(command):
+    op, tag, bank = command.op, command.tag, command.bank
+    if op == p.OFG_OP_MDL_LOAD:
+        return host.mdl_load(tag, bank, command.source, command.length, command.crc)
+    if op == p.OFG_OP_MDL_CANARY:
+        count = len(command.vectors) if command.count is None else command.count
+        return host.mdl_canary(tag, bank, command.source, count)
+    if op == p.OFG_OP_MDL_COMMIT:
+        return host.mdl_commit(tag, bank, command.at_seq, command.force)
+    return host.mdl_rollback(tag)
+
+
+async def post(tb, command, compared=0, at=None, ports=None):
+    """Stage, then ring a model command; the model takes it at the doorbell.
+
+    compared is the number of vectors the running canary has compared by the
+    stop cycle, when the command is urgent. With at given, BVALID of the
+    doorbell is timed to rise in that cycle. Returns the cycle BVALID rose.
+    """
+    words = descriptor(command)
+    await stage(tb, words)
+    if at is not None:
+        start = at - ports.write_latency
+        if tb.cycle > start:
+            tb.board.error(f"doorbell of tag {command.tag} wanted at cycle {at}, too late")
+        while tb.cycle < start:
+            await RisingEdge(tb.dut.clk)
+    tb.model.post(command, compared)
+    begin = tb.cycle
+    response = await tb.write(p.OFG_REG_DOORBELL, 1)
+    tb.rung.append((command.tag, command.op, response))
+    if response != 0:
+        tb.board.error(f"doorbell of tag {command.tag} answered bresp {response}")
+    if ports is None:
+        return None
+    rise = ports.bvalid_rises[-1]
+    ports.write_latency = rise - begin
+    return rise
+
+
+async def expect_written(tb, cycles=30000):
+    """Every status word the model has written since the last call, by tag."""
+    seen = []
+    for item in tb.model.take_written():
+        status = await tb.wait_status(item.tag, cycles)
+        if (status.op, status.code, status.detail) != (item.op, item.code, item.detail):
+            tb.board.error(f"status of tag {item.tag}: op {status.op} code {status.code:#04x} "
+                           f"detail {status.detail}, model gives op {item.op} code "
+                           f"{item.code:#04x} detail {item.detail}")
+        seen.append(status)
+    return seen
+
+
+async def check_canary_registers(tb, bank):
+    """CANARY_* registers and the bank's canary flag against the model."""
+    wanted = tb.model.canary_registers()
+    seen = []
+    for address in (p.OFG_REG_CANARY_CHECKED, p.OFG_REG_CANARY_INDEX,
+                    p.OFG_REG_CANARY_EXPECTED, p.OFG_REG_CANARY_SCORE):
+        value, _resp = await tb.read(address)
+        seen.append(value)
+    seen[0] &= 0xFFFF
+    outcome = tb.model.canary_outcome
+    for name, want, value in zip(("CHECKED", "INDEX", "EXPECTED", "SCORE"), wanted, seen):
+        if want is None:
+            # after a mismatch the context behind it may still be compared
+            low = outcome.mismatch.index + 1
+            if not low <= value <= low + 1:
+                tb.board.error(f"CANARY_{name} {value}, expected {low} or {low + 1}")
+        elif value != want:
+            tb.board.error(f"CANARY_{name} {value:#x}, model gives {want:#x}")
+    flags = await bank_flags(tb, bank)
+    if flags.canary != tb.model.banks[bank].canary:
+        tb.board.error(f"bank {bank} canary flag {flags.canary}, model gives "
+                       f"{tb.model.banks[bank].canary}")
+    return seen
+
+
+async def check_accounting(tb, cycles=20000):
+    """Exactly one status word per credited doorbell, and every credit back.
+
+    Status words are read until the FIFO is empty, so this runs once every
+    command of the test has ended.
+    """
+    from collections import Counter
+
+    for _ in range(cycles // 16):
+        count, _resp = await tb.read(p.OFG_REG_STATUS_CNT)
+        if count == 0:
+            break
+        await tb.poll_status()
+    credit, _resp = await tb.read(p.OFG_REG_CREDIT)
+    silent = (p.OFG_OP_ENG_HALT, p.OFG_OP_ENG_RESUME)
+    rung = Counter(tag for tag, op, _response in tb.rung if op not in silent)
+    seen = Counter(status.tag for _cycle, status in tb.status_log)
+    if rung != seen:
+        missing = sorted((rung - seen).elements())
+        extra = sorted((seen - rung).elements())
+        tb.board.error(f"status words against doorbells: tags without a word {missing}, "
+                       f"tags with extra words {extra}")
+    if credit & 0x1F != 16 or (credit >> 8) & 1:
+        tb.board.error(f"CREDIT {credit:#x} after every command ended, expected 0x10")
+    if tb.statuses:
+        tb.board.error(f"status words never checked: {sorted(tb.statuses)}")
+
+
+# ----------------------------------------------------------------------------
+# Port monitors and slow host memory
+# ----------------------------------------------------------------------------
+class Ports:
+    """Read bursts and beats on m_axi, BVALID and irq rises, by cycle."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.reads = []
+        self.beats = []
+        self.bvalid_rises = []
+        self.irq_rises = []
+        self.write_latency = 0
+        self.task = cocotb.start_soon(self._run())
+
+    @staticmethod
+    def _bit(signal):
+        value = signal.value
+        return int(value) if value.is_resolvable else 0
+
+    async def _run(self):
+        dut = self.tb.dut
+        bvalid = irq = 0
+        while True:
+            await RisingEdge(dut.clk)
+            cycle = self.tb.cycle
+            if self._bit(dut.m_axi_arvalid) and self._bit(dut.m_axi_arready):
+                self.reads.append((cycle, int(dut.m_axi_araddr.value),
+                                   int(dut.m_axi_arlen.value) + 1))
+            if self._bit(dut.m_axi_rvalid) and self._bit(dut.m_axi_rready):
+                self.beats.append((cycle, self._bit(dut.m_axi_rlast)))
+            now = self._bit(dut.s_axil_bvalid)
+            if now and not bvalid:
+                self.bvalid_rises.append(cycle)
+            bvalid = now
+            now = self._bit(dut.irq)
+            if now and not irq:
+                self.irq_rises.append(cycle)
+            irq = now
+
+    def reads_in(self, start, end):
+        return [read for read in self.reads if start <= read[1] < end]
+
+    def beats_owed(self):
+        """Beats asked for on AR and not yet returned on R."""
+        return sum(length for _cycle, _address, length in self.reads) - len(self.beats)
+
+
+class SlowReads:
+    """Bursts into one address range answered late: the first beat of every
+    burst that starts on a stride boundary waits delay cycles. The memory
+    model serves bursts in order, so later bursts wait behind it."""
+
+    def __init__(self, tb, start, end, delay, stride=144):
+        self.read_if = tb.ram.read_if
+        self.clock = tb.dut.clk
+        self.start = start
+        self.end = end
+        self.delay = delay
+        self.stride = stride
+        self.hits = 0
+        self._read = self.read_if._read
+        self.read_if._read = self._hooked
+
+    async def _hooked(self, address, length):
+        if self.start <= address < self.end and (address - self.start) % self.stride == 0:
+            self.hits += 1
+            await ClockCycles(self.clock, self.delay)
+        return await self._read(address, length)
+
+    def remove(self):
+        self.read_if._read = self._read
