@@ -25,6 +25,10 @@ PROOFS = [
     ("mdl_epoch", "unbounded, pdr"),
     ("log_fifo", "unbounded, pdr"),
     ("csr_fifo", "unbounded, pdr"),
+    ("rx_fifo", "unbounded, pdr"),
+    ("csr_cmd", "unbounded, 2-induction"),
+    ("csr_order", "bounded, depth 8"),
+    ("fsb_mapped", "unbounded, scorr and pdr"),
 ]
 
 

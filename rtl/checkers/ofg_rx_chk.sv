@@ -3,7 +3,9 @@
 // Assertions on the receive payload stream and FIFO
 // ============================================================================
 
-module ofg_rx_chk (
+module ofg_rx_chk #(
+    parameter integer FIFO_WORDS = 512
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        rx_msg_valid,
@@ -124,14 +126,43 @@ module ofg_rx_chk (
   // --------------------------------------------------------------------------
   // FIFO
   // --------------------------------------------------------------------------
+  // The RAM holds FIFO_WORDS items and the output stage two more. An item
+  // that passes the bypass in the cycle it arrives is never held.
+  localparam logic [9:0] FIFO_RAM = 10'(FIFO_WORDS);
+  localparam logic [9:0] FIFO_CAPACITY = 10'(FIFO_WORDS + 2);
+
+  logic [9:0] fifo_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fifo_held_q <= 10'd0;
+    else fifo_held_q <= fifo_held_q + 10'(item_valid) - 10'(take);
+  end
+
   a_one_item :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({admit, data_fire, end_item}));
 
+  a_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      item_valid |-> fifo_held_q < FIFO_CAPACITY || take);
+
   a_ram_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_ram_used <= 10'd512);
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_ram_used <= FIFO_RAM);
 
   a_used_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_used <= 10'd514);
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_used <= FIFO_CAPACITY);
+
+  a_used_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_used == fifo_held_q);
+
+  a_empty_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_empty == (fifo_held_q == 10'd0));
+
+  a_head_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_held_q != 10'd0 |-> rx_msg_valid);
+
+  a_bypass_input :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fifo_held_q == 10'd0 |-> rx_msg_valid == item_valid);
 
   a_bypass_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -184,4 +215,4 @@ module ofg_rx_chk (
 
 endmodule
 
-bind ofg_rx ofg_rx_chk u_chk (.*);
+bind ofg_rx ofg_rx_chk #(.FIFO_WORDS(OFG_FIFO_WORDS)) u_chk (.*);

@@ -464,7 +464,9 @@ module ofg_rx (
   end
 
   ofg_rx_fifo #(
-      .ITEM_W(ITEM_W)
+      .ITEM_W(ITEM_W),
+      .DEPTH (OFG_FIFO_WORDS),
+      .ADDR_W(OFG_FIFO_ADDR_W)
   ) u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),

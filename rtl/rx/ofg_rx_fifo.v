@@ -3,22 +3,35 @@
 // Payload FIFO with bypass and two-entry output stage
 // ============================================================================
 
-module ofg_rx_fifo #(
-    parameter integer ITEM_W = 80
-) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              in_valid,
-    input  wire [ITEM_W-1:0] in_item,
-    output wire              out_valid,
-    input  wire              out_ready,
-    output wire [ITEM_W-1:0] out_item,
-    output wire [       9:0] used,
-    output wire [       9:0] ram_used,
-    output wire              empty
+module ofg_rx_fifo (
+    clk,
+    rst_n,
+    in_valid,
+    in_item,
+    out_valid,
+    out_ready,
+    out_item,
+    used,
+    ram_used,
+    empty
 );
 
   `include "ofg_params.vh"
+
+  parameter integer ITEM_W = 80;
+  parameter integer DEPTH = OFG_FIFO_WORDS;
+  parameter integer ADDR_W = OFG_FIFO_ADDR_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire [ITEM_W-1:0] in_item;
+  output wire out_valid;
+  input wire out_ready;
+  output wire [ITEM_W-1:0] out_item;
+  output wire [9:0] used;
+  output wire [9:0] ram_used;
+  output wire empty;
 
   // --------------------------------------------------------------------------
   // State
@@ -27,20 +40,20 @@ module ofg_rx_fifo #(
   // (read_pend_q) and the RAM. An item is written to the registers instead of
   // the RAM whenever nothing is queued in the RAM, so a short queue costs no
   // RAM round trip.
-  reg                        head_valid_q;
-  reg                        next_valid_q;
-  reg  [         ITEM_W-1:0] head_q;
-  reg  [         ITEM_W-1:0] next_q;
-  reg                        read_pend_q;
-  reg  [                9:0] ram_count_q;
-  reg  [OFG_FIFO_ADDR_W-1:0] write_addr_q;
-  reg  [OFG_FIFO_ADDR_W-1:0] read_addr_q;
-  wire [         ITEM_W-1:0] read_data;
+  reg               head_valid_q;
+  reg               next_valid_q;
+  reg  [ITEM_W-1:0] head_q;
+  reg  [ITEM_W-1:0] next_q;
+  reg               read_pend_q;
+  reg  [       9:0] ram_count_q;
+  reg  [ADDR_W-1:0] write_addr_q;
+  reg  [ADDR_W-1:0] read_addr_q;
+  wire [ITEM_W-1:0] read_data;
 
   // --------------------------------------------------------------------------
   // Output and bypass
   // --------------------------------------------------------------------------
-  wire                       ram_empty = (ram_count_q == 10'd0);
+  wire              ram_empty = (ram_count_q == 10'd0);
   assign empty     = ~head_valid_q & ~read_pend_q & ram_empty;
   assign out_valid = head_valid_q | (empty & in_valid);
   assign out_item  = head_valid_q ? head_q : in_item;
@@ -93,8 +106,8 @@ module ofg_rx_fifo #(
       next_valid_q <= 1'b0;
       read_pend_q  <= 1'b0;
       ram_count_q  <= 10'd0;
-      write_addr_q <= {OFG_FIFO_ADDR_W{1'b0}};
-      read_addr_q  <= {OFG_FIFO_ADDR_W{1'b0}};
+      write_addr_q <= {ADDR_W{1'b0}};
+      read_addr_q  <= {ADDR_W{1'b0}};
     end else begin
       head_valid_q <= head_valid_d;
       next_valid_q <= next_valid_d;
@@ -120,8 +133,8 @@ module ofg_rx_fifo #(
   // --------------------------------------------------------------------------
   ofg_ram_1r1w #(
       .WIDTH (ITEM_W),
-      .DEPTH (OFG_FIFO_WORDS),
-      .ADDR_W(OFG_FIFO_ADDR_W)
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W)
   ) u_ram (
       .clk    (clk),
       .rd_en  (read_issue),

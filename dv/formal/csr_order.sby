@@ -1,0 +1,20 @@
+[options]
+mode bmc
+depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFORMAL -DCSR_ORDER -I. ofg_csr_fifo.v ofg_csr_cmd.v ofg_csr_cmd_fv.sv --top ofg_csr_cmd_fv
+prep -top ofg_csr_cmd_fv
+memory -nomap
+opt -fast
+setundef -undriven -anyseq
+setundef -anyseq
+
+[files]
+../../rtl/include/ofg_regs.vh
+../../rtl/csr/ofg_csr_fifo.v
+../../rtl/csr/ofg_csr_cmd.v
+ofg_csr_cmd_fv.sv
