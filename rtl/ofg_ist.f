@@ -1,3 +1,4 @@
+rtl/ist/ofg_ist_move.v
 rtl/ist/ofg_ist_map.v
 rtl/ist/ofg_ist_calc.v
 rtl/ist/ofg_ist_land.v

@@ -37,6 +37,8 @@ module ofg_ist_chk (
     input logic        s1_effective,
     input logic        s1_edit_q,
     input logic        s1_lookup_q,
+    input logic [31:0] s1_key_q,
+    input logic        issue_edit,
     input logic        s2_valid_q,
     input logic        s2_wasted_q,
     input logic        s3_valid_q,
@@ -173,6 +175,102 @@ module ofg_ist_chk (
       walking_q |-> !ist_msg_ready && !ist_csr_cmd_ready);
 
   // ==========================================================================
+  // Resident move
+  // ==========================================================================
+  // A move runs from the compare stage of the edit that finds both buckets
+  // full to the compare stage of its second pass, or to its refusal.
+  localparam int ENTRY_W = 45;
+  localparam int KEY_LSB = 12;
+  localparam int VALID_B = 44;
+
+  logic moving_q;
+  logic move_picked_q;
+  logic move_written_q;
+  logic [1:0] move_tail_q;
+  logic [31:0] mover_key_q;
+  logic [11:0] mover_slot_q;
+
+  wire map_write = (u_map.wr_en0 || u_map.wr_en1) && !u_map.walk_valid;
+  wire first_write = u_map.move_write;
+  wire second_write = u_map.edit_write && u_map.second;
+  wire [43:0] mover = u_map.u_move.mover[43:0];
+  wire  [179:0] first_old = u_map.u_move.write_way ? u_map.u_move.first_word1_q :
+      u_map.u_move.first_word0_q;
+  wire [179:0] second_old = u_map.move_way ? u_map.word1 : u_map.word0;
+  wire [1:0] first_entry = u_map.u_move.target_entry_q;
+  wire [1:0] second_entry = u_map.move_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      moving_q       <= 1'b0;
+      move_picked_q  <= 1'b0;
+      move_written_q <= 1'b0;
+      move_tail_q    <= 2'd0;
+      mover_key_q    <= '0;
+      mover_slot_q   <= '0;
+    end else begin
+      if (u_map.move_start) begin
+        moving_q <= 1'b1;
+      end
+      if (u_map.move_request) begin
+        move_picked_q <= 1'b1;
+      end
+      if (first_write) begin
+        move_written_q <= 1'b1;
+        mover_key_q    <= mover[VALID_B-1:KEY_LSB];
+        mover_slot_q   <= mover[KEY_LSB-1:0];
+      end
+      move_tail_q <= {move_tail_q[0], second_write};
+      if (second_write || u_map.move_refused) begin
+        moving_q       <= 1'b0;
+        move_picked_q  <= 1'b0;
+        move_written_q <= 1'b0;
+      end
+    end
+  end
+
+  // map edits one at a time
+  a_move_no_command :
+  assert property (@(posedge clk) disable iff (off) cmd_take |-> !moving_q);
+
+  a_move_no_edit_read :
+  assert property (@(posedge clk) disable iff (off) (issue_edit && moving_q) |-> move_picked_q);
+
+  a_move_edit_is_second :
+  assert property (@(posedge clk) disable iff (off)
+      (s1_effective && s1_edit_q && moving_q) |-> (u_map.second && move_written_q));
+
+  a_move_status_at_end :
+  assert property (@(posedge clk) disable iff (off) $rose(ist_csr_sts_valid) |-> !moving_q);
+
+  // the two writes in order, nothing else written between them
+  a_move_first_once :
+  assert property (@(posedge clk) disable iff (off)
+      first_write |-> (move_picked_q && !move_written_q && !second_write));
+
+  a_move_second_after_first :
+  assert property (@(posedge clk) disable iff (off) second_write |-> move_written_q);
+
+  a_move_writes_only :
+  assert property (@(posedge clk) disable iff (off)
+      (moving_q && map_write) |-> (first_write || second_write));
+
+  a_move_first_free :
+  assert property (@(posedge clk) disable iff (off) first_write |-> !first_old[first_entry*ENTRY_W+VALID_B]);
+
+  a_move_second_over_mover :
+  assert property (@(posedge clk) disable iff (off)
+      second_write |-> (second_old[second_entry*ENTRY_W+KEY_LSB+:32] == mover_key_q));
+
+  // the moving key never drops out of the map, also for the lookups that
+  // read it while the second write was made
+  a_move_key_found :
+  assert property (@(posedge clk) disable iff (off)
+      (s1_effective && s1_lookup_q && (move_written_q || (move_tail_q != 2'd0)) &&
+       (s1_key_q == mover_key_q)) |->
+      (u_map.hit && (u_map.hit_slot == mover_slot_q)));
+
+  // ==========================================================================
   // Pipeline hazards and map invariants
   // ==========================================================================
   // The walk shares the slot-state write port with the update stage, so no
@@ -191,11 +289,12 @@ module ofg_ist_chk (
   a_wait_once :
   assert property (@(posedge clk) disable iff (off) s2_wasted_q |=> (s2_valid_q && !s2_wasted_q));
 
+  // a moving resident sits in both of its buckets between the two writes
   a_key_unique :
   assert property (@(posedge clk) disable iff (off)
       (s1_effective && (s1_lookup_q || s1_edit_q)) |-> $onehot0(
       u_map.match
-  ));
+  ) || (move_written_q && (s1_key_q == mover_key_q)));
 
   a_request_bound :
   assert property (@(posedge clk) disable iff (off) req_count_q <= 4'd8);

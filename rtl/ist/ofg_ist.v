@@ -260,6 +260,11 @@ module ofg_ist (
 
   wire edit_map = edit_op_q == OFG_OP_INST_MAP;
 
+  // resident move of an inst_map whose buckets are both full
+  wire move_start;
+  wire move_request;
+  wire move_refused;
+
   // ==========================================================================
   // Message records, one per context
   // ==========================================================================
@@ -359,6 +364,11 @@ module ofg_ist (
   wire map_read = issue_ok && (key_offer || !queue_empty || edit_pending_q);
   wire [OFG_KEY_W-1:0] map_key = !queue_empty ? req_key_q[req_head_q] :
                                  key_offer ? msg_ist_key : edit_key_q;
+
+  // A move probes the map in a cycle whose read no key pass or edit can use.
+  // A price or size pass at the queue head ignores the word it reads.
+  wire map_port_free = issue_ok && !edit_pending_q &&
+                       (queue_empty ? !key_offer : !req_is_key_q[req_head_q]);
 
   // record as seen by the issuing pass, including this cycle's fields
   wire price_now = price_seen_q[head_ctx] || (price_take && (msg_ist_price_ctx == head_ctx));
@@ -571,7 +581,7 @@ module ofg_ist (
       if (!s2_wasted_q) begin
         s1_valid_q <= issue_req || issue_edit;
       end
-      if (cmd_accept && cmd_edit) begin
+      if ((cmd_accept && cmd_edit) || move_request) begin
         edit_pending_q <= 1'b1;
       end else if (issue_edit) begin
         edit_pending_q <= 1'b0;
@@ -602,6 +612,7 @@ module ofg_ist (
   wire                  edit_ok;
   wire                  edit_way;
   wire                  edit_state;
+  wire                  edit_move;
   reg                   s2_writer_q;
   reg  [OFG_SLOT_W-1:0] s2_slot_q;
 
@@ -626,6 +637,11 @@ module ofg_ist (
       .edit_ok     (edit_ok),
       .edit_way    (edit_way),
       .edit_state  (edit_state),
+      .edit_move   (edit_move),
+      .port_free   (map_port_free),
+      .move_start  (move_start),
+      .move_request(move_request),
+      .move_refused(move_refused),
       .walk_valid  (walk_map),
       .walk_bucket (walk_q[OFG_MAP_BUCKET_W-1:0])
   );
@@ -900,11 +916,21 @@ module ofg_ist (
             1'b1, 3'b000, cmd_op, csr_cmd_desc[OFG_CMD_TAG_LSB+:8], OFG_ST_BAD_OPCODE, 8'd0
           };
         end
-      end else if (s1_effective && s1_edit_q) begin
+      end else if (s1_effective && s1_edit_q && !move_start) begin
         ist_csr_sts_valid <= 1'b1;
         ist_csr_sts_word <= {
-          1'b1, 3'b000, edit_op_q, edit_tag_q, edit_code, 7'd0, edit_ok && edit_way
+          1'b1,
+          3'b000,
+          edit_op_q,
+          edit_tag_q,
+          edit_code,
+          6'd0,
+          edit_move,
+          edit_map && edit_ok && edit_way
         };
+      end else if (move_refused) begin
+        ist_csr_sts_valid <= 1'b1;
+        ist_csr_sts_word  <= {1'b1, 3'b000, edit_op_q, edit_tag_q, OFG_ST_MAP_FULL, 8'd0};
       end else if (ist_csr_sts_valid && csr_ist_sts_ready) begin
         ist_csr_sts_valid <= 1'b0;
         edit_busy_q       <= 1'b0;

@@ -22,6 +22,11 @@ module ofg_ist_map (
     edit_ok,
     edit_way,
     edit_state,
+    edit_move,
+    port_free,
+    move_start,
+    move_request,
+    move_refused,
     walk_valid,
     walk_bucket
 );
@@ -50,6 +55,13 @@ module ofg_ist_map (
   output wire edit_ok;
   output wire edit_way;
   output wire edit_state;
+  output wire edit_move;
+
+  // resident move
+  input wire port_free;
+  output wire move_start;
+  output wire move_request;
+  output wire move_refused;
 
   // reset walk
   input wire walk_valid;
@@ -91,14 +103,22 @@ module ofg_ist_map (
   reg  [OFG_MAP_BUCKET_W-1:0] wr_addr1;
   reg  [        BUCKET_W-1:0] wr_word;
 
+  // a move probes both ways in a cycle in which no lookup or edit reads
+  wire                        probe_read;
+  wire [OFG_MAP_BUCKET_W-1:0] probe_addr0;
+  wire [OFG_MAP_BUCKET_W-1:0] probe_addr1;
+  wire [OFG_MAP_BUCKET_W-1:0] rd_addr0 = probe_read ? probe_addr0 : hash0(rd_key);
+  wire [OFG_MAP_BUCKET_W-1:0] rd_addr1 = probe_read ? probe_addr1 : hash1(rd_key);
+  wire                        rd_en = rd_valid || probe_read;
+
   ofg_ram_1r1w #(
       .WIDTH (BUCKET_W),
       .DEPTH (OFG_MAP_BUCKETS),
       .ADDR_W(OFG_MAP_BUCKET_W)
   ) u_way0 (
       .clk    (clk),
-      .rd_en  (rd_valid),
-      .rd_addr(hash0(rd_key)),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr0),
       .rd_data(ram_data0),
       .wr_en  (wr_en0),
       .wr_addr(wr_addr0),
@@ -111,8 +131,8 @@ module ofg_ist_map (
       .ADDR_W(OFG_MAP_BUCKET_W)
   ) u_way1 (
       .clk    (clk),
-      .rd_en  (rd_valid),
-      .rd_addr(hash1(rd_key)),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr1),
       .rd_data(ram_data1),
       .wr_en  (wr_en1),
       .wr_addr(wr_addr1),
@@ -198,9 +218,18 @@ module ofg_ist_map (
   wire       ins_way = used1 < used0;
   wire [1:0] ins_entry = ins_way ? free1 : free0;
 
-  assign edit_ok    = present || (s1_edit_map && !both_full);
-  assign edit_way   = present ? hit_way : ins_way;
+  // the second pass of a move puts the key over the moved resident
+  wire       move_second;
+  wire       move_way;
+  wire [1:0] move_entry;
+  wire       second = s1_edit && move_second;
+  wire [1:0] place_entry = second ? move_entry : ins_entry;
+
+  assign edit_ok    = second || present || (s1_edit_map && !both_full);
+  assign edit_way   = second ? move_way : present ? hit_way : ins_way;
   assign edit_state = s1_edit_map && edit_ok;
+  assign edit_move  = second;
+  assign move_start = s1_effective && s1_edit && s1_edit_map && !second && !present && both_full;
 
   // new bucket word
   reg     [BUCKET_W-1:0] edit_word;
@@ -217,13 +246,45 @@ module ofg_ist_map (
             edit_word[n*ENTRY_W+VALID_B] = 1'b0;
           end
         end
-      end else if (ins_entry == n[1:0]) begin
+      end else if (place_entry == n[1:0]) begin
         edit_word[n*ENTRY_W+:ENTRY_W] = {1'b1, s1_key, s1_edit_slot};
       end
     end
   end
 
-  wire edit_write = s1_effective && s1_edit && edit_ok;
+  wire                        edit_write = s1_effective && s1_edit && edit_ok;
+
+  // ==========================================================================
+  // Resident move
+  // ==========================================================================
+  wire                        move_write;
+  wire                        move_write_way;
+  wire [OFG_MAP_BUCKET_W-1:0] move_write_addr;
+  wire [        BUCKET_W-1:0] move_write_word;
+
+  ofg_ist_move u_move (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (move_start),
+      .start_word0   (word0),
+      .start_word1   (word1),
+      .port_free     (port_free),
+      .probe_read    (probe_read),
+      .probe_addr0   (probe_addr0),
+      .probe_addr1   (probe_addr1),
+      .probe_word0   (ram_data0),
+      .probe_word1   (ram_data1),
+      .write_en      (move_write),
+      .write_way     (move_write_way),
+      .write_addr    (move_write_addr),
+      .write_word    (move_write_word),
+      .second_request(move_request),
+      .second_wait   (move_second),
+      .second_done   (s1_effective && second),
+      .move_way      (move_way),
+      .move_entry    (move_entry),
+      .refused       (move_refused)
+  );
 
   // ==========================================================================
   // Write port
@@ -235,6 +296,12 @@ module ofg_ist_map (
       wr_addr0 = walk_bucket;
       wr_addr1 = walk_bucket;
       wr_word  = {BUCKET_W{1'b0}};
+    end else if (move_write) begin
+      wr_en0   = !move_write_way;
+      wr_en1   = move_write_way;
+      wr_addr0 = move_write_addr;
+      wr_addr1 = move_write_addr;
+      wr_word  = move_write_word;
     end else begin
       wr_en0   = edit_write && !edit_way;
       wr_en1   = edit_write && edit_way;

@@ -6,6 +6,7 @@
 
 import argparse
 import collections
+import multiprocessing
 import random
 import sys
 from pathlib import Path
@@ -16,26 +17,36 @@ from ofgmodel.instruments import ST_OK, InstrumentMap  # noqa: E402
 KEYS = 4096
 
 
-def refusals(seed):
-    """Refused inserts and the index of the first one, for one set of keys."""
+def measure(seed):
+    """Refused inserts, the index of the first one and the moves, for one set of keys."""
     table = InstrumentMap()
     keys = random.Random(seed).sample(range(1 << 32), KEYS)
-    refused = [index for index, key in enumerate(keys)
-               if table.map(key, index, 0, True, False) != ST_OK]
-    return len(refused), (refused[0] if refused else None)
+    refused = []
+    moves = 0
+    for index, key in enumerate(keys):
+        edit = table.edit_map(key, index, 0, True, False)
+        if edit.code != ST_OK:
+            refused.append(index)
+        elif edit.move is not None:
+            moves += 1
+    return seed, len(refused), (refused[0] if refused else None), moves
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sets", type=int, default=10000)
+    parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args()
 
     histogram = collections.Counter()
+    move_counts = collections.Counter()
     first = None
     worst = []
-    for seed in range(args.sets):
-        count, index = refusals(seed)
+    with multiprocessing.Pool(args.jobs) as pool:
+        results = sorted(pool.imap_unordered(measure, range(args.sets), chunksize=16))
+    for seed, count, index, moves in results:
         histogram[count] += 1
+        move_counts[moves] += 1
         if index is not None:
             first = index if first is None else min(first, index)
         if not worst or count > worst[0][0]:
@@ -47,6 +58,11 @@ def main():
         print("  %d refused: %d sets" % (count, histogram[count]))
     print("inserts before the earliest refusal: %s" % first)
     print("seeds with the most refusals: %s" % " ".join(str(seed) for _, seed in worst[:10]))
+    print("moves per set: %s" % " ".join("%d:%d" % (moves, sets)
+                                         for moves, sets in sorted(move_counts.items())))
+    busiest = max(move_counts)
+    print("seeds with %d moves: %s" % (busiest, " ".join(
+        str(seed) for seed, _count, _index, moves in results if moves == busiest)[:200]))
 
 
 if __name__ == "__main__":

@@ -3,6 +3,7 @@
 # Instrument state unit testbench
 # ============================================================================
 
+import copy
 import random
 import sys
 from pathlib import Path
@@ -13,10 +14,17 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 from ofgmodel.instruments import (  # noqa: E402
+    DETAIL_MOVED,
+    MAP,
+    Crowding,
     InstrumentMap,
+    MapEdit,
     SlotState,
     hash0,
     hash1,
+    key_for,
+    pair_keys,
+    partners,
     same_buckets,
     sext,
     wrap64,
@@ -41,9 +49,6 @@ EVENTS = ("start", "key", "price", "size", "end")
 # the map result, in clock edges.
 KEY_TO_LAND = 4
 KEY_TO_DONE = 5
-
-# Reference-model bound for 4,096 random keys: at most two inserts fail.
-MAP_FAIL_BOUND = 2
 
 # cycles a command, its status or a message bundle may wait before the test
 # gives up
@@ -71,6 +76,19 @@ class Expect:
         self.ewma_k = ewma_k
 
     def message(self, msg):
+        values, done = self.predict(msg)
+        self.apply(msg)
+        return values, done
+
+    def apply(self, msg):
+        looked_up = msg.has_key and not msg.no_model and "key" not in msg.dropped
+        slot = self.map.lookup(msg.key) if looked_up else None
+        if slot is not None and not msg.dropped:
+            self.map.slots[slot].update(msg.time, msg.price if msg.has_price else None,
+                                        msg.size if msg.has_size else None,
+                                        self.ewma_k[msg.bank])
+
+    def predict(self, msg):
         keyed = msg.has_key and not msg.no_model
         looked_up = keyed and "key" not in msg.dropped
         slot = self.map.lookup(msg.key) if looked_up else None
@@ -96,10 +114,20 @@ class Expect:
             enable=int(state.enable) if slot is not None else 0,
             group=state.group if slot is not None else 0,
         )
-        if slot is not None and not msg.dropped:
-            state.update(msg.time, msg.price if msg.has_price else None,
-                         msg.size if msg.has_size else None, self.ewma_k[msg.bank])
         return values, done
+
+
+def mismatch(msg, values, done):
+    """What differs between a message's landings and map result and the expected ones."""
+    if msg.done is None:
+        return "no done for key 0x%08x" % msg.key
+    if sorted(msg.lands) != sorted(values.items()):
+        return "derived values of key 0x%08x: got %s expected %s" % (msg.key, msg.lands, values)
+    for field in ("count", "slot", "mapped", "enable", "group"):
+        if msg.done[field] != done[field]:
+            return "key 0x%08x %s: got %d expected %d" % (msg.key, field, msg.done[field],
+                                                          done[field])
+    return None
 
 
 class Message:
@@ -155,6 +183,8 @@ class Bench:
         self.owner = {}
         self.free_ctx = list(range(8))
         self.statuses = []
+        self.status_edges = []
+        self.command_edges = []
         self.rereads = 0
         self.forwards = 0
         self.start_stalls = 0
@@ -245,9 +275,10 @@ class Bench:
         while True:
             await FallingEdge(dut.clk)
             dut.csr_ist_sts_ready.value = 1
-            await RisingEdge(dut.clk)
+            await ReadOnly()
             if int(dut.ist_csr_sts_valid.value):
                 self.statuses.append(int(dut.ist_csr_sts_word.value))
+                self.status_edges.append(self.edge + 1)
 
     # profile
     async def load_quantizers(self):
@@ -274,19 +305,21 @@ class Bench:
         dut.mdl_pw_valid.value = 0
 
     # map edits
-    async def command(self, op, key, slot=0, group=0, enable=1, reset_state=0, tag=None):
+    async def command(self, op, key, slot=0, group=0, enable=1, reset_state=0, tag=None,
+                      patience=STATUS_WAIT):
         dut = self.dut
         tag = self.rng.randrange(256) if tag is None else tag
         word0 = op | (tag << 8) | (enable << 19) | (reset_state << 20)
         desc = word0 | (key << 32) | ((slot | (group << 16)) << 64)
         await FallingEdge(dut.clk)
-        for _ in range(STATUS_WAIT):
+        for _ in range(patience):
             if int(dut.ist_csr_cmd_ready.value):
                 break
             await FallingEdge(dut.clk)
         assert int(dut.ist_csr_cmd_ready.value), "command not taken"
         dut.csr_ist_cmd_valid.value = 1
         dut.csr_cmd_desc.value = desc
+        self.command_edges.append(self.edge + 1)
         await FallingEdge(dut.clk)
         dut.csr_ist_cmd_valid.value = 0
         return tag
@@ -403,15 +436,18 @@ class Bench:
         await FallingEdge(dut.clk)
         self.idle()
 
+    async def settle(self, messages):
+        for _ in range(300):
+            await RisingEdge(self.dut.clk)
+            if all(msg.done is not None for msg in messages) and not self.owner:
+                break
+
     async def run_cycles(self, cycles, messages, expect):
         """Drives prepared pulses and checks every landing and done."""
         for msg in messages:
             msg.expected = expect.message(msg)
         await self.drive(cycles)
-        for _ in range(300):
-            await RisingEdge(self.dut.clk)
-            if all(msg.done is not None for msg in messages) and not self.owner:
-                break
+        await self.settle(messages)
         for msg in messages:
             values, done = msg.expected
             assert msg.done is not None, "no done for key 0x%08x" % msg.key
@@ -462,37 +498,47 @@ async def map_random_keys(dut, seed):
     bench, expect = await setup(dut, seed)
     keys = random.Random(seed).sample(range(1 << 32), 4096)
     failed = []
+    moves = []
     for slot, key in enumerate(keys):
-        want = expect.map.map(key, slot, slot & 63, 1, 1)
+        want = expect.map.edit_map(key, slot, slot & 63, 1, 1)
         code, detail = await bench.edit(OP_MAP, key, slot=slot, group=slot & 63, reset_state=1)
-        assert code == want, "key %d of 4096: got 0x%02x expected 0x%02x" % (slot, code, want)
-        if code == ST_OK:
-            assert (detail & 1) == expect.map.placement(key)[0]
-        else:
+        assert (code, detail) == (want.code, want.detail), (
+            "key %d of 4096: got 0x%02x/0x%02x expected 0x%02x/0x%02x" % (
+                slot, code, detail, want.code, want.detail))
+        if code != ST_OK:
             failed.append(key)
-    dut._log.info("seed %d: %d of 4096 keys refused with MAP_FULL", seed, len(failed))
-    assert len(failed) <= MAP_FAIL_BOUND
-    chosen = bench.rng.sample(keys, 60) + failed
+        if want.move is not None:
+            moves.append(want.move)
+    dut._log.info("seed %d: %d moves, %d of 4096 keys refused with MAP_FULL", seed, len(moves),
+                  len(failed))
+    moved = [move.resident for move in moves]
+    chosen = bench.rng.sample(keys, 60) + failed + moved
     await bench.run_messages([Message(bench.rng, key) for key in chosen], expect)
-    return len(failed)
+    return len(moves), len(failed)
 
 
 @cocotb.test()
 async def test_map_4096_keys_seed0(dut):
-    """Seed 0: the model maps every one of 4,096 random keys."""
-    assert await map_random_keys(dut, 0) == 0
+    """Seed 0: the model maps every one of 4,096 random keys without a move."""
+    assert await map_random_keys(dut, 0) == (0, 0)
 
 
 @cocotb.test()
 async def test_map_4096_keys_seed1(dut):
-    """Seed 1: the model refuses one of 4,096 random keys."""
-    assert await map_random_keys(dut, 1) == 1
+    """Seed 1: one of 4,096 random keys needs a move."""
+    assert await map_random_keys(dut, 1) == (1, 0)
 
 
 @cocotb.test()
 async def test_map_4096_keys_seed8776(dut):
-    """Seed 8776: the model refuses two of 4,096 random keys."""
-    assert await map_random_keys(dut, 8776) == 2
+    """Seed 8776: two keys need a move."""
+    assert await map_random_keys(dut, 8776) == (2, 0)
+
+
+@cocotb.test()
+async def test_map_4096_keys_seed6370(dut):
+    """Seed 6370: two keys need a move."""
+    assert await map_random_keys(dut, 6370) == (2, 0)
 
 
 @cocotb.test()
@@ -740,3 +786,414 @@ async def test_context_reuse(dut):
     assert aborted.done["count"] == 0 and aborted.done["mapped"] == 0
     dut._log.info("starts held back by a pass in flight: %d cycles", bench.start_stalls)
     assert bench.start_stalls > 0, "a start waited for the previous message's update pass"
+
+
+# ----------------------------------------------------------------------------
+# Moves
+# ----------------------------------------------------------------------------
+MOVE_TARGET = 0x0001D2F4
+LINE_MESSAGES = 200
+
+# cycles a command may wait for the command port while a move runs under
+# back-to-back lookups
+MOVE_WAIT = 4000
+
+# Edges from the command handshake to the status on an idle unit, and the
+# bound of a move at the line rate of 32-byte messages. That bound runs from
+# the move's first read, which follows the edit's own bucket read, and that
+# read can wait up to one message time of 4.25 cycles, so the test allows
+# the plain edit's latency and five cycles on top of it.
+EDIT_EDGES = 3
+MOVE_EDGES = 11
+MOVE_LINE_RATE = 40
+MOVE_LINE_RATE_EDGES = MOVE_LINE_RATE + EDIT_EDGES + 5
+
+
+class MapCommand:
+    def __init__(self, op, key, slot=0, group=0, enable=1, reset_state=0):
+        self.op = op
+        self.key = key
+        self.args = dict(slot=slot, group=group, enable=enable, reset_state=reset_state)
+
+    def apply(self, table):
+        if self.op == OP_MAP:
+            args = self.args
+            return table.edit_map(self.key, args["slot"], args["group"], args["enable"],
+                                  args["reset_state"])
+        return MapEdit(table.unmap(self.key))
+
+    def __repr__(self):
+        name = "map" if self.op == OP_MAP else "unmap"
+        return "%s 0x%08x slot %d" % (name, self.key, self.args["slot"])
+
+
+async def run_edits(bench, expect, commands):
+    """One command at a time, status and detail against the model."""
+    results = []
+    for command in commands:
+        want = command.apply(expect.map)
+        code, detail = await bench.edit(command.op, command.key, **command.args)
+        assert (code, detail) == (want.code, want.detail), "%r: got 0x%02x/0x%02x expected " \
+            "0x%02x/0x%02x" % (command, code, detail, want.code, want.detail)
+        results.append(want)
+    return results
+
+
+async def shape(bench, expect, crowding):
+    await run_edits(bench, expect, [MapCommand(OP_MAP if op == MAP else OP_UNMAP, key, slot=slot,
+                                               group=slot & 63, reset_state=1)
+                                    for op, key, slot in crowding.edits])
+
+
+async def check_keys(bench, expect, keys):
+    """One message per key; its map result shows the entry the model holds."""
+    await bench.run_messages([Message(bench.rng, key) for key in keys], expect)
+
+
+async def probe_room(bench, expect, way, bucket, partner, slot):
+    """Inserts into one bucket, beside a full partner bucket, until one is not plain.
+
+    The count of plain inserts is the bucket's free entries, which shows at
+    the ports which resident a move took.
+    """
+    pair = (partner, bucket) if way == 1 else (bucket, partner)
+    plain = 0
+    for key in pair_keys(*pair, 6, random.Random(slot))[1:]:
+        edit, = await run_edits(bench, expect, [MapCommand(OP_MAP, key, slot=slot + plain)])
+        if (edit.code, edit.detail) != (ST_OK, way):
+            break
+        plain += 1
+    return plain
+
+
+async def clear_map(bench, expect):
+    mapped = [entry[0] for way in expect.map.ways for bucket in way for entry in bucket if entry]
+    await run_edits(bench, expect, [MapCommand(OP_UNMAP, key) for key in mapped])
+
+
+def line_rate(bench, keys, count):
+    """Messages with every field in the cycle after their start."""
+    messages = []
+    for index in range(count):
+        msg = Message(bench.rng, keys[index % len(keys)])
+        msg.fields = [(name, 0) for name, _ in msg.fields]
+        msg.dmask = 63
+        messages.append(msg)
+    return messages
+
+
+def back_to_back(messages, hole_every=None):
+    """A key in every cycle, or a cycle left free after every hole_every keys."""
+    cycles = [{}]
+    for index, msg in enumerate(messages):
+        cycles[-1]["start"] = msg
+        cycles.append({name: msg for name, _ in msg.fields})
+        cycles[-1]["end"] = msg
+        if hole_every and index % hole_every == hole_every - 1:
+            cycles.append({})
+    return cycles
+
+
+def paced_32_byte(messages):
+    """Fields one a cycle, a message every 4.25 cycles as 32-byte messages arrive."""
+    cycles = []
+    start = 0
+    for index, msg in enumerate(messages):
+        while len(cycles) < start + 6:
+            cycles.append({})
+        cycles[start]["start"] = msg
+        for offset, (name, _spacing) in enumerate(msg.fields):
+            cycles[start + 1 + offset][name] = msg
+        cycles[start + 4]["end"] = msg
+        start += 5 if index % 4 == 3 else 4
+    return cycles
+
+
+async def race(bench, expect, messages, commands, lead=24, hole_every=None, paced=False):
+    """Messages back to back with the commands rung after lead cycles.
+
+    The commands are checked in order against the model. Each message must
+    then match the model with some prefix of the commands applied, and the
+    prefix never shrinks from one message to the next. An edit that touches a
+    message's key or slot changes what that message sees, so the first prefix
+    that matches is the one to carry on with. Returns the message index at
+    which each command took effect and the edges from each command to its
+    status.
+    """
+    dut = bench.dut
+    wanted = []
+    scratch = copy.deepcopy(expect.map)
+    for command in commands:
+        wanted.append(command.apply(scratch))
+    count = len(bench.statuses)
+    first_edge = len(bench.command_edges)
+    tags = []
+
+    async def ring():
+        for _ in range(lead):
+            await FallingEdge(dut.clk)
+        for command in commands:
+            tags.append(await bench.command(command.op, command.key, patience=MOVE_WAIT,
+                                            **command.args))
+
+    ringer = cocotb.start_soon(ring())
+    await bench.drive(paced_32_byte(messages) if paced else back_to_back(messages, hole_every))
+    await ringer
+    await bench.settle(messages)
+    for _ in range(MOVE_WAIT):
+        if len(bench.statuses) >= count + len(commands):
+            break
+        await RisingEdge(dut.clk)
+    words = bench.statuses[count:]
+    assert len(words) == len(commands), "%d statuses for %d commands" % (len(words),
+                                                                         len(commands))
+    for command, tag, want, word in zip(commands, tags, wanted, words):
+        seen = ((word >> 24) & 15, (word >> 16) & 255, (word >> 8) & 255, word & 255)
+        assert seen == (command.op, tag, want.code, want.detail), (
+            "%r: status (op, tag, code, detail) %s expected %s" % (
+                command, seen, (command.op, tag, want.code, want.detail)))
+    durations = [status - command for command, status in
+                 zip(bench.command_edges[first_edge:], bench.status_edges[count:])]
+
+    cuts = []
+    for index, msg in enumerate(messages):
+        while True:
+            values, done = expect.predict(msg)
+            error = mismatch(msg, values, done)
+            if error is None:
+                break
+            assert len(cuts) < len(commands), "message %d of %d: %s, with every edit " \
+                "applied (edits took effect at %s)" % (index, len(messages), error, cuts)
+            commands[len(cuts)].apply(expect.map)
+            cuts.append(index)
+        expect.apply(msg)
+    for command in commands[len(cuts):]:
+        command.apply(expect.map)
+    dut._log.info("edits took effect before messages %s of %d, command to status %s edges",
+                  cuts, len(messages), durations)
+    return cuts, durations
+
+
+@cocotb.test()
+async def test_move_each_place(dut):
+    """The first resident with room moves to the lowest free entry, for each place in the order."""
+    bench, expect = await setup(dut, 120)
+    cases = [{0: (0,)}, {1: (3,), 2: (0,)}, {2: (1, 2)}, {3: (2,), 7: (0,)},
+             {4: (3,)}, {5: (0, 3), 6: (1,)}, {6: (2,)}, {7: (1,)}]
+    for case, movable in enumerate(cases):
+        crowding = Crowding(MOVE_TARGET + case, movable, seed=case)
+        await shape(bench, expect, crowding)
+        position = min(movable)
+        resident, slot, other = crowding.residents[position]
+        target = crowding.target
+        edit, = await run_edits(bench, expect, [MapCommand(OP_MAP, target, slot=7, group=case)])
+        edges = bench.status_edges[-1] - bench.command_edges[-1]
+        assert edges == MOVE_EDGES, "move status %d edges after the command" % edges
+        way = position // 4
+        assert edit.detail == DETAIL_MOVED | way and edit.move.resident == resident
+        assert expect.map.placement(resident) == other + (min(movable[position]),)
+        assert expect.map.placement(target) == (way, (hash0, hash1)[way](target), position % 4)
+        await check_keys(bench, expect, [target] + crowding.keys())
+
+        # room left behind every resident that had some; a probe that finds no
+        # room can start a move of its own, which the model follows
+        for place, entries in sorted(movable.items()):
+            assert 4 - expect.map.used(*crowding.residents[place][2]) == (
+                len(entries) - (place == position))
+        for place in sorted(movable):
+            other_way, other_bucket = crowding.residents[place][2]
+            partner = (hash0, hash1)[1 - other_way](target)
+            await probe_room(bench, expect, other_way, other_bucket, partner, 3000 + 8 * place)
+
+        # a plain insert beside the crowd
+        edit, = await run_edits(bench, expect, [MapCommand(OP_MAP, 0x0BAD0000 + case, slot=8)])
+        edges = bench.status_edges[-1] - bench.command_edges[-1]
+        assert edit.move is None and edges == EDIT_EDGES, "insert status %d edges" % edges
+        await clear_map(bench, expect)
+
+
+@cocotb.test()
+async def test_move_no_room(dut):
+    """Eight keys of one bucket pair leave no move for a ninth, and a crowd with no room fails."""
+    bench, expect = await setup(dut, 121)
+    keys = pair_keys(hash0(MOVE_TARGET), hash1(MOVE_TARGET), 9, random.Random(121))
+    await run_edits(bench, expect, [MapCommand(OP_MAP, key, slot=40 + index, group=index)
+                                    for index, key in enumerate(keys[:8])])
+    assert expect.map.plan_move(keys[8]) is None
+
+    # a key already on the refused edit's slot shows that slot's state unchanged
+    owner = 0x0BAD0001
+    await run_edits(bench, expect, [MapCommand(OP_MAP, owner, slot=48, group=3, reset_state=1)])
+    await check_keys(bench, expect, [owner, owner])
+    before = copy.deepcopy((expect.map.ways, expect.map.slots))
+    edit, = await run_edits(bench, expect, [MapCommand(OP_MAP, keys[8], slot=48, group=8,
+                                                       enable=0, reset_state=1)])
+    assert edit.code == ST_MAP_FULL and (expect.map.ways, expect.map.slots) == before
+    await check_keys(bench, expect, keys + [owner])
+    await clear_map(bench, expect)
+
+    crowding = Crowding(MOVE_TARGET + 9, {}, seed=9)
+    await shape(bench, expect, crowding)
+    await run_edits(bench, expect, [MapCommand(OP_MAP, owner, slot=7, group=4, reset_state=1)])
+    await check_keys(bench, expect, [owner])
+    before = copy.deepcopy((expect.map.ways, expect.map.slots))
+    edit, = await run_edits(bench, expect, [MapCommand(OP_MAP, crowding.target, slot=7,
+                                                       group=9, enable=0, reset_state=1)])
+    assert edit.code == ST_MAP_FULL and (expect.map.ways, expect.map.slots) == before
+    mapped = [entry[0] for way in expect.map.ways for bucket in way for entry in bucket if entry]
+    await check_keys(bench, expect, [crowding.target] + mapped)
+
+
+@cocotb.test()
+async def test_move_lookups_line_rate(dut):
+    """The moving key and the new key looked up back to back through a move."""
+    bench, expect = await setup(dut, 122)
+    rounds = [
+        ({1: (2,)}, "resident", None),
+        ({1: (2,)}, "resident neighbour", 3),
+        ({6: (0, 1)}, "resident target neighbour", 3),
+        ({6: (0, 1)}, "resident target", None),
+        ({0: (3,)}, "resident target neighbour", "paced"),
+        ({5: (1,)}, "resident neighbour", "paced"),
+    ]
+    for case, (movable, names, hole_every) in enumerate(rounds):
+        crowding = Crowding(MOVE_TARGET + 16 + case, movable, seed=16 + case)
+        await shape(bench, expect, crowding)
+        resident, slot, _other = crowding.residents[min(movable)]
+        target = crowding.target
+        assert expect.map.plan_move(target).resident == resident
+        neighbour = crowding.residents[min(movable) ^ 1][0]
+        named = dict(resident=resident, target=target, neighbour=neighbour)
+
+        # Same-slot messages in every cycle can hold the edit back until they
+        # stop, so only a stream with free cycles must show the move inside it.
+        messages = line_rate(bench, [named[name] for name in names.split()], LINE_MESSAGES)
+        commands = [MapCommand(OP_MAP, target, slot=300 + case, group=33, enable=1)]
+        paced = hole_every == "paced"
+        cuts, durations = await race(bench, expect, messages, commands,
+                                     hole_every=None if paced else hole_every, paced=paced)
+        for msg in messages:
+            if msg.key == resident:
+                assert (msg.done["mapped"], msg.done["slot"]) == (1, slot)
+        if hole_every and "target" in names:
+            assert cuts and 0 < cuts[0] < len(messages), "move outside the traffic"
+        if paced:
+            assert durations[0] <= MOVE_LINE_RATE_EDGES, (
+                "move at the line rate of 32-byte messages: status %d edges after the command"
+                % durations[0])
+        await clear_map(bench, expect)
+
+
+@cocotb.test()
+async def test_move_slot_updates(dut):
+    """Messages of the moving key update its slot through a move, and the new key takes that slot."""
+    bench, expect = await setup(dut, 123)
+    crowding = Crowding(MOVE_TARGET + 24, {3: (1,)}, seed=24)
+    await shape(bench, expect, crowding)
+    resident, slot, _other = crowding.residents[3]
+    target = crowding.target
+
+    neighbour = crowding.residents[2][0]
+
+    # updates of the moving key only
+    messages = line_rate(bench, [resident, neighbour], LINE_MESSAGES)
+    cuts, _durations = await race(bench, expect, messages,
+                                  [MapCommand(OP_MAP, target, slot=900, group=5)], hole_every=3)
+    assert expect.map.slots[slot].last_time == messages[-2].time & 0xFFFF_FFFF
+    await clear_map(bench, expect)
+    await shape(bench, expect, Crowding(MOVE_TARGET + 24, {3: (1,)}, seed=24))
+
+    # the new key mapped onto the moving key's slot with its state cleared; the
+    # clear lands at one point of the message stream
+    messages = line_rate(bench, [resident, neighbour], LINE_MESSAGES)
+    cuts, _durations = await race(bench, expect, messages, [
+        MapCommand(OP_MAP, target, slot=slot, group=61, enable=0, reset_state=1)], hole_every=3)
+    assert cuts and 0 < cuts[0] < len(messages), "clear outside the traffic"
+    await check_keys(bench, expect, [resident, target])
+
+
+@cocotb.test()
+async def test_edits_queued_behind_move(dut):
+    """A map into the bucket a move fills, an unmap of the moving key and a second map of the
+    same buckets, queued behind the move, with lookups of the moving key every cycle."""
+    bench, expect = await setup(dut, 124)
+    crowding = Crowding(MOVE_TARGET + 32, {2: (3,)}, seed=32)
+    await shape(bench, expect, crowding)
+    resident, slot, other = crowding.residents[2]
+    target = crowding.target
+    assert expect.map.used(*other) == 3
+
+    # a key whose insert would take the last free entry of the bucket the move
+    # fills, read before the move has written it
+    rng = random.Random(124)
+    way0_bucket = rng.choice([b for b in partners(other[1], 1)
+                              if expect.map.used(0, b) == 0 and b != hash0(target)])
+    blockers = pair_keys(way0_bucket, rng.choice([b for b in partners(way0_bucket, 0)
+                                                  if expect.map.used(1, b) == 0]), 8, rng)
+    await run_edits(bench, expect, [MapCommand(OP_MAP, key, slot=2000 + index, group=1)
+                                    for index, key in enumerate(blockers)])
+    await run_edits(bench, expect, [MapCommand(OP_UNMAP, key) for key in blockers
+                                    if expect.map.placement(key)[0] == 1])
+    assert expect.map.used(0, way0_bucket) == 4
+    crowder = key_for(way0_bucket, other[1])
+    scratch = copy.deepcopy(expect.map)
+    assert scratch.edit_map(crowder, 1, 0, 1, 0).detail == 1, "inserts into the move's bucket"
+    second = pair_keys(hash0(target), hash1(target), 2, rng)[1]
+
+    commands = [
+        MapCommand(OP_MAP, target, slot=3000, group=10),
+        MapCommand(OP_MAP, crowder, slot=3001, group=11),
+        MapCommand(OP_UNMAP, resident),
+        MapCommand(OP_MAP, second, slot=3002, group=12),
+        MapCommand(OP_MAP, resident, slot=slot, group=13),
+    ]
+    neighbour = crowding.residents[0][0]
+    messages = line_rate(bench, [resident, neighbour], LINE_MESSAGES)
+    cuts, durations = await race(bench, expect, messages, commands, lead=16, hole_every=3)
+    dut._log.info("queued edits: effect at messages %s, command to status %s", cuts, durations)
+    mapped = [entry[0] for way in expect.map.ways for bucket in way for entry in bucket if entry]
+    await check_keys(bench, expect, sorted(set(mapped + [resident, target, crowder, second])))
+
+
+@cocotb.test()
+async def test_move_lowest_free_entry(dut):
+    """The moved resident's entry decides a later move, which a probe then shows."""
+    bench, expect = await setup(dut, 125)
+    table = expect.map
+    crowding = Crowding(MOVE_TARGET + 40, {1: (0, 2)}, seed=40)
+    await shape(bench, expect, crowding)
+    resident, _slot, (_way, other) = crowding.residents[1]
+    target = crowding.target
+    bucket0 = hash0(target)
+    rng = random.Random(125)
+
+    # a full way-0 bucket paired with the bucket the move fills
+    spare = rng.choice([b for b in partners(other, 1) if table.used(0, b) == 0 and b != bucket0])
+    fresh = rng.choice([b for b in partners(spare, 0) if table.used(1, b) == 0])
+    fillers = pair_keys(spare, fresh, 8, rng)
+    await run_edits(bench, expect, [MapCommand(OP_MAP, key, slot=3100 + index)
+                                    for index, key in enumerate(fillers)])
+    await run_edits(bench, expect, [MapCommand(OP_UNMAP, key) for key in fillers
+                                    if table.placement(key)[0] == 1])
+
+    # the move puts the resident in entry 0, a key that can move later takes entry 2
+    await run_edits(bench, expect, [MapCommand(OP_MAP, target, slot=3200)])
+    assert table.placement(resident) == (1, other, 0)
+    later = pair_keys(spare, other, 2, rng)[1]
+    await run_edits(bench, expect, [MapCommand(OP_MAP, later, slot=3201),
+                                    MapCommand(OP_UNMAP, fillers[0])])
+    assert table.placement(later) == (1, other, 2)
+
+    # A key of the target's way-0 bucket and the filled bucket finds every
+    # way-0 resident stuck, so the first entry of the other bucket that can
+    # move decides. Entry 0 holds the resident, which cannot, and entry 1 a
+    # filler of the crowd. Had the resident gone to entry 2, the later key in
+    # entry 0 would move and take the spare bucket's free entry, and the probe
+    # below would find no room there.
+    third = pair_keys(bucket0, other, 3, rng)[2]
+    edit, = await run_edits(bench, expect, [MapCommand(OP_MAP, third, slot=3202)])
+    assert edit.move is not None and edit.move.source == (1, other, 1)
+    probe = pair_keys(spare, other, 4, rng)[3]
+    edit, = await run_edits(bench, expect, [MapCommand(OP_MAP, probe, slot=3203)])
+    assert (edit.code, edit.detail) == (ST_OK, 0)
+    await check_keys(bench, expect, [resident, target, later, third, probe])
