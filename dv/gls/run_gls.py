@@ -7,6 +7,7 @@
 import argparse
 import os
 import re
+import resource
 import subprocess
 import sys
 from pathlib import Path
@@ -248,7 +249,7 @@ def rtl_files(filelist):
     return files
 
 
-def smoke(build, gate_units, timeout):
+def smoke(build, gate_units, timeout, options):
     """test_smoke on ofg_top with the units of gate_units as netlists and the rest as RTL.
 
     Verilator runs it because Icarus cannot elaborate the comparator RTL
@@ -266,16 +267,32 @@ def smoke(build, gate_units, timeout):
             sources += rtl_files(f"rtl/{unit}.f")
     sources += CELL_MODELS + MACRO_MODELS
 
+    # Verilation of 330,000 cells is the memory peak of the run, so it runs on
+    # fewer threads than the RTL builds, and the model can be split into smaller
+    # files with less compiler optimization.
     suite = dict(name="gls_top", toplevel="ofg_top", parameters={}, ports_only=True)
-    run_tests.BUILD_JOBS = 2
+    run_tests.VERILATE_JOBS = options.verilate_jobs
+    run_tests.BUILD_JOBS = options.build_jobs
+    if options.split:
+        run_tests.VERILATOR_ARGS += ["--output-split", str(options.split),
+                                     "--output-split-cfuncs", str(options.split)]
+    if options.opt_fast:
+        # a variable given in MAKEFLAGS overrides the one set in verilated.mk
+        os.environ["MAKEFLAGS"] = f"OPT_FAST={options.opt_fast}"
     try:
         run_tests.build(suite, [str(s) for s in sources], build / "smoke", build / "smoke.log")
     except subprocess.CalledProcessError:
-        return False, f"Verilator build failed, see {build / 'smoke.log'}"
+        return False, f"Verilator build failed, see {build / 'smoke.log'} ({peak_gb()})"
+    print(f"smoke build done ({peak_gb()})", flush=True)
     outcome = run_tests.run_module(suite, "test_smoke", build / "smoke", build,
                                    ROOT / "dv/tests/top", timeout, "test_smoke")
     failed = [note or name for name, ok, note in outcome if not ok]
     return not failed, "; ".join(failed)
+
+
+def peak_gb():
+    """Largest resident size of any process the run has waited for."""
+    return f"peak {resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss / 1048576:.1f} GB"
 
 
 # ============================================================================
@@ -289,6 +306,11 @@ def main():
                         help="keep netlists already in the build folder")
     parser.add_argument("--no-smoke", action="store_true")
     parser.add_argument("--timeout", type=int, default=7200)
+    parser.add_argument("--verilate-jobs", type=int, default=1)
+    parser.add_argument("--build-jobs", type=int, default=2)
+    parser.add_argument("--split", type=int, default=0,
+                        help="statements per file and function of the smoke model")
+    parser.add_argument("--opt-fast", default="", help="C++ optimization of the smoke model")
     args = parser.parse_args()
 
     build = Path(args.build).resolve()
@@ -306,7 +328,7 @@ def main():
                       if unit not in REDUCED_PARAMS
                       and (build / f"syn-{unit}" / f"{unit}_netlist.v").exists()]
         try:
-            ok, note = smoke(build, gate_units, args.timeout)
+            ok, note = smoke(build, gate_units, args.timeout, args)
         except Exception as error:  # a run that cannot start fails
             ok, note = False, f"did not run: {error}"
         note = (note + " " if note else "") + "(netlists: " + " ".join(gate_units) + ")"

@@ -84,6 +84,9 @@ module ofg_msg (
   `include "ofg_params.vh"
   `include "ofg_image.vh"
 
+  parameter integer LANDINGS = OFG_MSG_LAND;
+  parameter integer TYPES = OFG_TYPES;
+
   // --------------------------------------------------------------------------
   // Local layout
   // --------------------------------------------------------------------------
@@ -91,7 +94,7 @@ module ofg_msg (
   localparam integer RING_W = 3;
   localparam integer CQ_DEPTH = 4;
   localparam integer CQ_W = 2;
-  localparam integer TABLES = 2 * OFG_TYPES;
+  localparam integer TABLES = 2 * TYPES;
   localparam integer START_W = 5;
   localparam integer NEED_W = 17;
   localparam integer P_W = 6;
@@ -164,12 +167,12 @@ module ofg_msg (
   output wire msg_fsb_ann_valid;
   input wire fsb_msg_ann_ready;
   output wire [OFG_CTX_W-1:0] msg_fsb_ann_ctx;
-  output wire [OFG_MSG_LAND-1:0] msg_fsb_ann_mask;
-  output wire [OFG_MSG_LAND*OFG_FEAT_ID_W-1:0] msg_fsb_ann_feat;
+  output wire [LANDINGS-1:0] msg_fsb_ann_mask;
+  output wire [LANDINGS*OFG_FEAT_ID_W-1:0] msg_fsb_ann_feat;
   output wire msg_fsb_land_valid;
   output wire [OFG_CTX_W-1:0] msg_fsb_land_ctx;
-  output wire [OFG_MSG_LAND-1:0] msg_fsb_land_mask;
-  output wire [OFG_MSG_LAND*OFG_FEAT_W-1:0] msg_fsb_land_value;
+  output wire [LANDINGS-1:0] msg_fsb_land_mask;
+  output wire [LANDINGS*OFG_FEAT_W-1:0] msg_fsb_land_value;
 
   // message end and frame end
   output wire msg_fsb_end_valid;
@@ -334,7 +337,9 @@ module ofg_msg (
   wire [OFG_LIST_ROW_W-1:0] rd_row0;
   wire [OFG_LIST_ROW_W-1:0] rd_row1;
 
-  ofg_msg_tables u_tables (
+  ofg_msg_tables #(
+      .TYPES(TYPES)
+  ) u_tables (
       .clk         (clk),
       .rst_n       (rst_n),
       .mdl_pw_valid(mdl_pw_valid),
@@ -399,7 +404,9 @@ module ofg_msg (
   wire                   ev_zero;
   wire                   ev_datagram;
 
-  ofg_msg_frame u_frame (
+  ofg_msg_frame #(
+      .TYPES(TYPES)
+  ) u_frame (
       .clk          (clk),
       .rst_n        (rst_n),
       .cfg_hdr_len  (cfg_hdr_len),
@@ -481,7 +488,9 @@ module ofg_msg (
   wire                        head_valid;
   wire [     OFG_GWORD_W-1:0] head_word;
 
-  ofg_msg_queue u_queue (
+  ofg_msg_queue #(
+      .TYPES(TYPES)
+  ) u_queue (
       .clk           (clk),
       .rst_n         (rst_n),
       .rec_valid     (rec_valid),
@@ -564,26 +573,26 @@ module ofg_msg (
   // ==========================================================================
   // Landing list walk
   // ==========================================================================
-  wire                               ist_ok;
-  wire                               ends_idle;
-  wire                               slot_bank;
-  wire [ OFG_MSG_LAND*OFG_RAW_W-1:0] slot_raw;
-  wire [           OFG_MSG_LAND-1:0] slot_const;
-  wire [OFG_MSG_LAND*OFG_FEAT_W-1:0] slot_arg;
-  wire                               key_valid;
-  wire [              OFG_KEY_W-1:0] key;
-  wire                               price_valid;
-  wire [              OFG_RAW_W-1:0] price;
-  wire                               size_valid;
-  wire [              OFG_RAW_W-1:0] size;
-  wire                               end_valid;
-  wire [              OFG_CTX_W-1:0] end_ctx;
-  wire [        OFG_TPL_COUNT_W-1:0] end_count;
-  wire [            OFG_FLAGS_W-1:0] end_flags;
-  wire                               need_valid;
-  wire [            OFG_GWORD_W-1:0] need_word;
-  wire                               ev_held;
-  wire [          RING_WORDS*64-1:0] word_ring;
+  wire                           ist_ok;
+  wire                           ends_idle;
+  wire                           slot_bank;
+  wire [ LANDINGS*OFG_RAW_W-1:0] slot_raw;
+  wire [           LANDINGS-1:0] slot_const;
+  wire [LANDINGS*OFG_FEAT_W-1:0] slot_arg;
+  wire                           key_valid;
+  wire [          OFG_KEY_W-1:0] key;
+  wire                           price_valid;
+  wire [          OFG_RAW_W-1:0] price;
+  wire                           size_valid;
+  wire [          OFG_RAW_W-1:0] size;
+  wire                           end_valid;
+  wire [          OFG_CTX_W-1:0] end_ctx;
+  wire [    OFG_TPL_COUNT_W-1:0] end_count;
+  wire [        OFG_FLAGS_W-1:0] end_flags;
+  wire                           need_valid;
+  wire [        OFG_GWORD_W-1:0] need_word;
+  wire                           ev_held;
+  wire [      RING_WORDS*64-1:0] word_ring;
 
   genvar g;
   generate
@@ -592,7 +601,9 @@ module ofg_msg (
     end
   endgenerate
 
-  ofg_msg_walk u_walk (
+  ofg_msg_walk #(
+      .SLOTS(LANDINGS)
+  ) u_walk (
       .clk        (clk),
       .rst_n      (rst_n),
       .cur_valid  (cur_valid),
@@ -689,10 +700,10 @@ module ofg_msg (
   // ==========================================================================
   // Quantizers
   // ==========================================================================
-  wire [OFG_MSG_LAND*OFG_FEAT_W-1:0] slot_land;
+  wire [LANDINGS*OFG_FEAT_W-1:0] slot_land;
 
   generate
-    for (g = 0; g < OFG_MSG_LAND; g = g + 1) begin : g_quant
+    for (g = 0; g < LANDINGS; g = g + 1) begin : g_quant
       ofg_msg_quant u_quant (
           .clk     (clk),
           .pw_we   (quant_we),
@@ -715,10 +726,10 @@ module ofg_msg (
   wire                          beat = msg_fsb_ann_valid && fsb_msg_ann_ready;
   reg                           land_s2;
   reg     [      OFG_CTX_W-1:0] land_ctx_s2;
-  reg     [   OFG_MSG_LAND-1:0] land_mask_s2;
+  reg     [       LANDINGS-1:0] land_mask_s2;
   reg                           land_s3;
   reg     [      OFG_CTX_W-1:0] land_ctx_s3;
-  reg     [   OFG_MSG_LAND-1:0] land_mask_s3;
+  reg     [       LANDINGS-1:0] land_mask_s3;
   reg     [                2:0] end_v_q;
   reg     [      OFG_CTX_W-1:0] end_ctx_q                                     [0:2];
   reg     [OFG_TPL_COUNT_W-1:0] end_count_q                                   [0:2];
@@ -729,10 +740,10 @@ module ofg_msg (
     if (!rst_n) begin
       land_s2      <= 1'b0;
       land_ctx_s2  <= {OFG_CTX_W{1'b0}};
-      land_mask_s2 <= {OFG_MSG_LAND{1'b0}};
+      land_mask_s2 <= {LANDINGS{1'b0}};
       land_s3      <= 1'b0;
       land_ctx_s3  <= {OFG_CTX_W{1'b0}};
-      land_mask_s3 <= {OFG_MSG_LAND{1'b0}};
+      land_mask_s3 <= {LANDINGS{1'b0}};
       end_v_q      <= 3'd0;
       for (s = 0; s < 3; s = s + 1) begin
         end_ctx_q[s]   <= {OFG_CTX_W{1'b0}};
@@ -803,7 +814,7 @@ module ofg_msg (
   end
 
   wire [SUM_W-1:0] fire_summary = (fire_class == CL_NORMAL) ?
-      summary[SUM_W*{mdl_msg_bank, fire_type}+:SUM_W] : {SUM_W{1'b0}};
+      summary[SUM_W*TYPES*mdl_msg_bank+SUM_W*fire_type+:SUM_W] : {SUM_W{1'b0}};
   wire start_v = start_pend_q || rec_fire;
   wire [OFG_CTX_W-1:0] start_ctx = start_pend_q ? pend_ctx_q : fsb_msg_alloc_ctx;
   wire start_bank = start_pend_q ? pend_bank_q : mdl_msg_bank;

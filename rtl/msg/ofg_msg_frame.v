@@ -57,12 +57,14 @@ module ofg_msg_frame (
   `include "ofg_params.vh"
   `include "ofg_image.vh"
 
+  parameter integer TYPES = OFG_TYPES;
+
   // --------------------------------------------------------------------------
   // Local layout
   // --------------------------------------------------------------------------
   localparam integer REL_W = 17;
   localparam integer NEED_W = 17;
-  localparam integer TABLES = 2 * OFG_TYPES;
+  localparam integer TABLES = 2 * TYPES;
 
   localparam [2:0] PH_IDLE = 3'd0;
   localparam [2:0] PH_PREFIX = 3'd1;
@@ -267,8 +269,8 @@ module ofg_msg_frame (
     for (b = 0; b < 2; b = b + 1) begin
       hit[b]      = 1'b0;
       hit_type[b] = {OFG_TYPE_W{1'b0}};
-      for (t = 0; t < OFG_TYPES; t = t + 1) begin
-        type_entry = type_table[16*(OFG_TYPES*b+t)+:16];
+      for (t = 0; t < TYPES; t = t + 1) begin
+        type_entry = type_table[16*(TYPES*b+t)+:16];
         if (type_entry[OFG_TYPE_VALID_BIT] && (type_entry[OFG_TYPE_CODE_LSB+:8] == type_byte)) begin
           hit[b]      = 1'b1;
           hit_type[b] = hit_type[b] | t[OFG_TYPE_W-1:0];
@@ -380,7 +382,7 @@ module ofg_msg_frame (
 
   always @(*) begin
     for (c = 0; c < 2; c = c + 1) begin
-      need    = info_need[NEED_W*{c[0], hit_type[c]}+:NEED_W];
+      need    = info_need[NEED_W*TYPES*c+NEED_W*hit_type[c]+:NEED_W];
       fits[c] = need <= {1'b0, make_len_any};
     end
   end

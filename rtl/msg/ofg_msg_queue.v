@@ -69,10 +69,12 @@ module ofg_msg_queue (
 
   `include "ofg_params.vh"
 
+  parameter integer TYPES = OFG_TYPES;
+
   // --------------------------------------------------------------------------
   // Local layout
   // --------------------------------------------------------------------------
-  localparam integer TABLES = 2 * OFG_TYPES;
+  localparam integer TABLES = 2 * TYPES;
   localparam integer START_W = 5;
   localparam integer P_W = 6;
   localparam integer ROW_PTR_W = 4;
@@ -185,10 +187,10 @@ module ofg_msg_queue (
     end
   endfunction
 
-  wire [OFG_TPL_COUNT_W-1:0] count0 = info_count[OFG_TPL_COUNT_W*{1'b0, rec_type0}+:OFG_TPL_COUNT_W];
-  wire [OFG_TPL_COUNT_W-1:0] count1 = info_count[OFG_TPL_COUNT_W*{1'b1, rec_type1}+:OFG_TPL_COUNT_W];
-  wire [START_W-1:0] start0 = info_start[START_W*{1'b0, rec_type0}+:START_W];
-  wire [START_W-1:0] start1 = info_start[START_W*{1'b1, rec_type1}+:START_W];
+  wire [OFG_TPL_COUNT_W-1:0] count0 = info_count[OFG_TPL_COUNT_W*rec_type0+:OFG_TPL_COUNT_W];
+  wire [OFG_TPL_COUNT_W-1:0] count1 = info_count[OFG_TPL_COUNT_W*TYPES+OFG_TPL_COUNT_W*rec_type1+:OFG_TPL_COUNT_W];
+  wire [START_W-1:0] start0 = info_start[START_W*rec_type0+:START_W];
+  wire [START_W-1:0] start1 = info_start[START_W*TYPES+START_W*rec_type1+:START_W];
   wire [ROWS_W-1:0] rows0 = rec_hit[0] ? row_count(count0, start0[2:0]) : {ROWS_W{1'b0}};
   wire [ROWS_W-1:0] rows1 = rec_hit[1] ? row_count(count1, start1[2:0]) : {ROWS_W{1'b0}};
   wire [ROWS_W-1:0] rows_worst = (rows0 > rows1) ? rows0 : rows1;
@@ -418,8 +420,8 @@ module ofg_msg_queue (
   wire job_pop = job_busy && (job_left_q[job_head_q] == 3'd1);
 
   wire [1:0] first_row = start_sel[4:3];
-  wire [1:0] early_row0 = new_valid ? info_start[START_W*{1'b0, new_type0}+3+:2] : start0[4:3];
-  wire [1:0] early_row1 = new_valid ? info_start[START_W*{1'b1, new_type1}+3+:2] : start1[4:3];
+  wire [1:0] early_row0 = new_valid ? info_start[START_W*new_type0+3+:2] : start0[4:3];
+  wire [1:0] early_row1 = new_valid ? info_start[START_W*TYPES+START_W*new_type1+3+:2] : start1[4:3];
   wire early_read = !job_busy && !fast_more && (new_valid || (rec_valid && !rec_fire));
 
   always @(*) begin

@@ -30,10 +30,12 @@ module ofg_msg_tables (
   `include "ofg_params.vh"
   `include "ofg_image.vh"
 
+  parameter integer TYPES = OFG_TYPES;
+
   // --------------------------------------------------------------------------
   // Local layout
   // --------------------------------------------------------------------------
-  localparam integer TABLES = 2 * OFG_TYPES;
+  localparam integer TABLES = 2 * TYPES;
   localparam integer ROWS = OFG_TPL_ENTRIES / OFG_LIST_ROW;
   localparam integer RAM_ADDR_W = OFG_TYPE_W + 2;
   localparam integer NEED_W = 17;
@@ -162,12 +164,13 @@ module ofg_msg_tables (
   genvar g;
   generate
     for (g = 0; g < TABLES; g = g + 1) begin : g_type
-      localparam [4:0] INDEX = g;
+      localparam integer BANK = g / TYPES;
+      localparam integer TYPE = g % TYPES;
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           type_q[g] <= 16'd0;
-        end else if (type_we && (INDEX[4:3] == {pw_bank_q, pw_addr_q[0]})) begin
-          type_q[g] <= pw_data_q[16*(g%8)+:16];
+        end else if (type_we && (pw_bank_q == BANK[0]) && (pw_addr_q[0] == TYPE[3])) begin
+          type_q[g] <= pw_data_q[16*(TYPE%8)+:16];
         end
       end
       assign type_table[16*g+:16] = type_q[g];
@@ -362,14 +365,16 @@ module ofg_msg_tables (
 
   generate
     for (g = 0; g < TABLES; g = g + 1) begin : g_info
-      localparam [4:0] INDEX = g;
+      localparam integer BANK = g / TYPES;
+      localparam integer TYPE = g % TYPES;
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           count_q[g]   <= {OFG_TPL_COUNT_W{1'b0}};
           start_q[g]   <= {START_W{1'b0}};
           extent_q[g]  <= {NEED_W{1'b0}};
           summary_q[g] <= {SUM_W{1'b0}};
-        end else if (template_we && beat_final && (INDEX == {pw_bank_q, beat_type})) begin
+        end else if (template_we && beat_final && (pw_bank_q == BANK[0]) &&
+                     (beat_type == TYPE[OFG_TYPE_W-1:0])) begin
           count_q[g]   <= list_count;
           start_q[g]   <= list_start;
           extent_q[g]  <= need_next;

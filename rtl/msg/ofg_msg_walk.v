@@ -63,10 +63,11 @@ module ofg_msg_walk (
   `include "ofg_params.vh"
   `include "ofg_image.vh"
 
+  parameter integer SLOTS = OFG_MSG_LAND;
+
   // --------------------------------------------------------------------------
   // Local layout
   // --------------------------------------------------------------------------
-  localparam integer SLOTS = OFG_MSG_LAND;
   localparam integer P_W = 6;
   localparam integer ROW_PTR_W = 4;
   localparam integer RING_ROWS = 8;
@@ -242,7 +243,7 @@ module ofg_msg_walk (
     taken_count = 4'd0;
     land_count  = 4'd0;
     cut_stop    = 1'b0;
-    all_taken   = remain <= 6'd8;
+    all_taken   = remain <= SLOTS[P_W-1:0];
     for (n = 0; n < SLOTS; n = n + 1) begin
       taken_count = taken_count + {3'd0, taken[n]};
       land_count  = land_count + {3'd0, lands[n]};
