@@ -139,6 +139,67 @@ passes is left. Because the done can come before the message's last fields,
 a start on a context whose previous message still has a pass in flight is
 held until that pass has left, which costs a few cycles at most.
 
+When an ``inst_map`` finds its key absent and both buckets full, its compare
+stage gives no status and hands the edit to the move engine (ofg_ist_move).
+The engine registers the eight residents and the bucket each one has in the
+other way. Probe p reads the other bucket of resident p from way 1 and that
+of resident p + 4 from way 0, so four probes cover the eight residents. A
+probe takes a cycle in which no pass needs the map read: the head of the
+request queue is not a key, no key is offered to an empty queue, no edit is
+pending and no pass waits in the state-read stage. A price or size pass at
+the queue head ignores the word it reads, so its cycle is free for a probe.
+Each returning word is reduced to a room flag and its lowest free entry. The
+memories have no write mask, so the first word with room in each way is also
+kept whole.
+
+A priority pick over the eight registered room flags chooses the resident in
+the cycle after the last probe returns. With no room anywhere the edit ends
+with MAP_FULL and nothing written. Otherwise the next cycle writes the kept
+word back with the resident in its free entry, and the edit is made pending
+again. Its second pass issues like any edit, reads the key's buckets afresh,
+and in its compare stage writes the key over the resident's old entry. The
+existing write forwarding covers that write for the pass behind it. The first
+write is never forwarded, because a lookup reads both ways in the same cycle
+and the first write is at least one cycle ahead of the second, so a lookup
+of the resident sees it in its old entry, in both, or in its new one. The
+second pass carries the slot's group, enable and reset through the state
+stages as an edit without a move does, and its status has detail bit 1 set.
+The command port stays not ready until the status of an edit is taken, so the
+next edit reads the map only after both writes.
+
+The table gives the move's timing from the cycle E in which the edit's first
+pass is in the compare stage, when no message uses the map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - E
+     - Both buckets found full, residents and their other buckets registered
+   * - E + 1 to E + 4
+     - Probes 0 to 3
+   * - E + 6
+     - Pick over the eight room flags, MAP_FULL status when none has room
+   * - E + 7
+     - First write, second pass issued
+   * - E + 8
+     - Second write in the compare stage of the second pass
+   * - E + 9
+     - Status valid
+
+An ``inst_map`` with a move therefore gives its status 11 cycles after the
+command handshake, against 3 without one. Each cycle in which a lookup or a
+waiting pass holds the map read delays a pending probe by one cycle, and each
+cycle in which a message pass issues or a key is offered delays the second
+pass by one. At the line rate of 32-byte messages (4.25 cycles each) a
+message holds the map read for at most three cycles (its key read, a second
+read when its key is queued behind another message's price or size pass, and
+one wait) and the issue slot for at most four (three passes and one wait).
+In steady state four messages, 17 cycles, therefore leave at least five
+cycles for probes and one for the second pass, and a move that starts with
+the request queue empty ends within 40 cycles of E.
+
 2.4 Feature scoreboard (ofg_fsb)
 --------------------------------
 
@@ -241,9 +302,37 @@ features has a run. The beat is registered in its landing cycle, and in the
 next cycle each group turns the runs of the beat into a mask of the records
 they cover, selects each covered record's value and compares it with the
 record's threshold. A queue entry therefore holds the context, the bank and
-two bits per record, pending and right. Comparing at landing replaces a value
-select in every lane over every queued value (more than 100 values of 16 bits
-per lane at 16 entries) with one eight-way select per record.
+two bits per record, pending and right. The unit thus has 4,096 comparators,
+128 per group for each of the two landing ports (msg and ist), and the 512
+lanes each apply one comparison result per cycle to the vectors. The
+requirements' "512 comparator lanes on banked SRAM" is met by the lanes, with
+the records in flops rather than SRAM.
+
+Comparing at landing replaces a value select in every lane over every queued
+value with one eight-way select per record. The two are compared in the
+table by their select inputs of 16 bits, counted from the organisation at a
+queue depth of 16 and eight values per landing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Organisation
+     - Selects
+     - Two-input select cells
+     - Comparators
+   * - Value select in every lane
+     - 512 lanes x one of 128 values
+     - 512 x 16 x 127 = 1,040,384
+     - 512
+   * - Compare at landing (built)
+     - 2 ports x 2,048 records x one of 8 values
+     - 4,096 x 16 x 7 = 458,752
+     - 4,096
+
+The built queue entry holds 256 pending and result bits per group where a
+value queue would hold eight values of 16 bits, so the saving is in the
+selects. ``make synth`` gives the built unit as 2,458,375 cells and
+307,944 µm² at full size.
 
 Each lane keeps its own place in the queue as its pending bits. In every cycle
 a lane takes its oldest pending record, looking at the queue entries from the
@@ -520,6 +609,51 @@ The table gives the canary engine's timing from the cycle t in which
    * - t + 3
      - End event with the abort flag at the latest
 
+An urgent command stops the canary through ``csr_mdl_urgent``, a flop in
+csr that is high from the stop cycle s until mdl takes the last urgent
+command. The flag enters the engine without a register. It blocks new reads,
+allocations and announces in cycle s, turns an announcing vector to drain as
+a frame start does, and sets a stopped flag at the end of cycle s. From then
+on returned scores are not compared, read errors are not recorded and no
+vector is rerun, so the result registers hold what was known in cycle s. A
+canary started while the flag is high sets the stopped flag at its start and
+finishes in the next cycle with no read. The status word is OK, MISMATCH or
+the read error when that result was complete in cycle s, and otherwise
+STOPPED with bits 7:0 of the compared count.
+
+A read in flight in cycle s is discarded in the read engine. The engine issues
+no further burst, empties its skid buffer, drops every later beat with
+``rready`` high and stays busy until the last burst has returned. The canary
+ends its read only when the engine is idle, and its status waits for that, so
+the next load or canary cannot start while a discarded beat is still due.
+
+The table gives the canary engine's timing from the stop cycle s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Canary engine
+   * - s - 2
+     - Last vector read start, whose address can still appear in cycle s
+   * - s
+     - Last cycle whose returned score is compared or whose error response
+       is recorded, no request, discard sent to the read engine, the
+       announcing vector turns to drain
+   * - s + 1
+     - Last landing of an abandoned vector
+   * - s + 2
+     - End event with the abort flag at the latest
+   * - f
+     - Last vector context returned and read engine idle (finish)
+   * - f + 1
+     - Status word written into the mdl status FIFO
+   * - f + 2
+     - Status word pushed into the csr status FIFO
+
+With no read in flight, the last comparison in cycle c gives finish in cycle
+c + 1, so the word enters the csr status FIFO in cycle c + 3.
+
 2.9 Decision log (ofg_log)
 --------------------------
 
@@ -549,7 +683,19 @@ the following cycle.
 
 csr decodes the AXI4-Lite port, holds the staging window and dispatches
 commands into three in-order queues (model, map, regulator) that share the 16
-credits. Status words from the three units enter a 16-entry FIFO.
+credits. Status words from the three units enter a 16-entry FIFO. A word of
+csr itself (BAD_OPCODE) goes first, mdl's words go ahead of ist and trg, and
+ist and trg take turns. mdl writes at most one word per command, so the
+priority starves neither, and a canary status reaches the FIFO a fixed number
+of cycles after its last comparison.
+
+csr counts the urgent commands (``mdl_rollback``, and ``mdl_commit`` with
+force) in the model queue. The count rises at the doorbell and falls when mdl
+takes the command from the offer register. The flag ``csr_mdl_urgent`` is a
+register loaded with the count after this cycle's take and before this
+cycle's doorbell. It therefore rises two cycles after the doorbell write
+(the cycle after BVALID rises) and falls in the cycle after mdl takes the last
+urgent command, before mdl can take another command.
 
 The statistics sources are registered once at the csr boundary and counted in
 the next cycle. csr counts the retire stream (``fsb_log_*``), the trigger
@@ -616,6 +762,10 @@ valid/ready unless the table says there is no back-pressure.
    * - csr, units
      - Command and status
      - One status word per accepted command
+   * - csr, mdl
+     - Urgent flag (``csr_mdl_urgent``)
+     - Register, high while an urgent command is queued, from the cycle after
+       BVALID of its doorbell, no handshake
    * - fsb, log and csr
      - Retire stream (``fsb_log_*``)
      - One beat per live message, in message order, no back-pressure
@@ -736,11 +886,12 @@ proof reads the unit's RTL and a harness from ``dv/formal`` that drives the
 unit's inputs within the protocol of its neighbours, and the acc proof also
 reads the unit's bound checker with its immediate assertions. Every property
 proved also holds as a concurrent assertion in the unit's checker, which runs
-in the Verilator tests.
+in the Verilator tests. The exception is ``fsb_mapped``, which compares the
+design with a mutant and has no counterpart in simulation.
 
 The table lists the proofs, their configuration and what the engine
 establishes. pdr and k-induction proofs hold in every reachable state, and
-the bounded proof holds in the first seven cycles after reset.
+a bounded proof holds in as many cycles after reset as its depth.
 
 .. list-table::
    :header-rows: 1
@@ -795,9 +946,50 @@ the bounded proof holds in the first seven cycles after reset.
      - The count equals the entries taken less those popped, no entry is
        lost or duplicated, and two marked entries leave in order.
      - abc pdr, unbounded
+   * - ``rx_fifo``
+     - ``ofg_rx_fifo`` with a RAM of four words (``DEPTH`` 4) and items of
+       2 bits, and a neighbour that offers an item only while fewer than six
+       are held or one leaves in the same cycle
+     - The used count equals the items taken less those delivered and the
+       RAM holds at most four. The FIFO is empty exactly when it holds
+       nothing, and then offers the arriving item in the same cycle, and a
+       held item is always offered. No item is lost or duplicated, and two
+       marked items leave in order, whether they pass the bypass or not.
+     - abc pdr, unbounded
+   * - ``csr_cmd``
+     - ``ofg_csr_cmd`` at full size (16 credits, 16 descriptor slots, three
+       queues of 16), descriptors with a free opcode, force bit and 2-bit
+       tag, and units that take an offer at any time and answer each command
+       with one status word
+     - The credits in use equal the commands queued, taken and not yet
+       answered, held as csr's own status word or in the status FIFO, and
+       never exceed 16. A doorbell is refused exactly when 16 credits are in
+       use, and each queue count equals the accepted commands of its unit
+       less those taken, so a refused doorbell queues nothing. At most one
+       unit is offered a command, only from a queue that holds one, and the
+       status FIFO is never pushed while full.
+     - yices, 2-induction, unbounded
+   * - ``csr_order``
+     - The ``csr_cmd`` configuration, with two marked commands for one unit
+     - A marked command is offered only when it is the oldest in its unit's
+       queue, and two marked commands are taken in doorbell order, so no
+       command is lost, duplicated or reordered. The urgent count equals the
+       rollbacks and forced commits accepted for mdl and not yet taken.
+     - yices, bounded, depth 8 (seven doorbells from reset)
+   * - ``fsb_mapped``
+     - ``ofg_fsb_ctx`` and ``ofg_fsb_stream`` with four contexts and every
+       input free, beside a copy whose mapped flag is set at allocation
+       (mutant M37)
+     - Every output of the pair is equal in both copies from reset, except
+       the mapped flag to trg, compared on buy and sell beats, and the log
+       slot, compared when the log record is valid. trg and log read these
+       two in no other cycle.
+     - abc scorr and pdr, unbounded
 
-``make formal`` runs the seven proofs two at a time and took 32 s, of which
-``acc_early`` took 32 s and each other proof 4 s or less.
+``make formal`` runs the eleven proofs two at a time and took 96 s on a
+machine shared with other work, of which ``acc_early`` took 53 s,
+``fsb_mapped`` 43 s, ``csr_order`` 17 s, ``csr_cmd`` 14 s and each other
+proof 10 s or less.
 
 The acc proof replaces the leaf memories by read-only models whose contents
 the proof script ties to the harness's leaf words, which stands for a
@@ -806,9 +998,31 @@ completed load, and replaces the carry-save tree by a plain adder, which
 canary engine and the read engine by models that finish at any time with any
 result.
 
-Four parts are not proved. pdr does not settle ``acc_early`` within ten
-minutes, so it stays bounded. The carry-save tree at 32 operands does not
-finish within 200 s. The rx payload FIFO has its 512-word depth fixed in the
-include file, and the command dispatch and credits of ``ofg_csr_cmd`` reached
-only depth 10 in three minutes, so both are left to the checkers in
-simulation.
+The rx proof runs the FIFO at a depth of four words through the ``DEPTH``
+parameter, which ``ofg_rx`` sets to the 512 words of the include file. The
+FIFO holds its RAM depth plus two items in the output stage, and the proof
+allows a push at any fill below that, so it also shows that the RAM count
+cannot overflow while the neighbour keeps to it. ``ofg_rx`` admits a
+datagram only when the FIFO has room for all of its items, and the checker
+asserts the same bound at 512 words in every test.
+
+The csr proofs read only the ports of ``ofg_csr_cmd``, including the queue
+counts, credit count and status FIFO state that it exports for its checker.
+``csr_order`` marks two commands for one unit and follows their place in
+that unit's queue, as the FIFO proofs do.
+
+The ``fsb_mapped`` proof builds the mutant copy from the source with
+``sed`` and fails if the mutated line is not found. Registers without reset
+start at zero in both copies, so the payload outputs agree before their
+first write. abc ``scorr`` merges the registers that are equal in both
+copies before pdr runs.
+
+Three parts are not proved in every state. pdr does not settle
+``acc_early`` within ten minutes, so it stays bounded. The carry-save tree at
+32 operands does not finish within 200 s. The order and urgency of
+``ofg_csr_cmd`` are bounded at depth 8 because the search grows quickly with
+depth (depth 9 took 100 s on a loaded machine) and k-induction did not
+settle, with invariants tying every queue entry to a busy descriptor slot,
+within ten minutes. Beyond that depth they are left to the checker in
+simulation, which compares every command a unit takes with the descriptors
+queued for that unit.

@@ -81,9 +81,10 @@ The findings of the architecture review are listed in the table.
      - High
      - Two ways of 1,024 buckets of four entries, insert into the emptier
        bucket, eight compares per lookup.
-     - ``ist.test_ist::test_map_4096_keys_seed0``, ``_seed1`` and
-       ``_seed8776`` (none, one and two refusals, each checked against the
-       model) and ``test_map_full_and_unmap`` (pass)
+     - ``ist.test_ist::test_map_4096_keys_seed0``, ``_seed1``, ``_seed8776``
+       and ``_seed6370`` (every key mapped, with none, one and two moves,
+       each checked against the model), ``test_move_no_room`` and
+       ``test_map_full_and_unmap`` (pass). Row 19 adds the move.
    * - 8
      - Up to 32 exits per cycle made the bound update a 33-operand sum in one
        cycle, and exits of several contexts could meet.
@@ -275,3 +276,93 @@ findings are listed in the table, numbered after those of section 2.
        and runs it in the first cycle without a message start.
      - ``make synth``, ``top.test_commit::test_commands_behind_busy_unit``,
        ``top.test_mdl_commit``
+
+5. Review of the canary stop, the key-map move and comparison at landing
+=========================================================================
+
+Three behaviours were changed before release. An urgent ``mdl_rollback`` or
+forced ``mdl_commit`` stops a running canary, ``inst_map`` moves one resident
+entry when both buckets of a new key are full, and the documents state the
+comparator organisation as built. The change was read by a reviewer who had
+no part in it, with the requirements and the changed plan only. The findings
+are listed in the table, numbered after those of section 4. A further case
+was raised and does not apply: a landing beat that would carry the last field
+of one message and the first of the next, under two banks. A beat carries the
+features of one context and bank, so a message boundary splits the beat, and
+the measured line rate includes the split.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - 18
+     - The host queues a load, a canary and a commit without force for one
+       bank under sustained traffic, then a rollback. The commit waits for
+       the canary, which makes no progress while frames arrive, and the
+       rollback waits behind the commit, so it never runs.
+     - High
+     - csr counts the urgent commands (rollback, forced commit) in its
+       queue. While any is queued a running canary stops and no canary
+       starts. The commands ahead run in order, so the commit is refused
+       NO_CANARY, and the urgent command then runs.
+     - ``top.test_canary_stop::test_rollback_stops_canary_under_traffic``,
+       ``test_canary_behind_and_ahead_of_urgent``,
+       ``test_commit_waits_behind_passing_canary``, Murphi models
+       ``canary_queue`` and ``bank_messages`` (``make model``), proof
+       ``csr_cmd`` of the urgent count
+   * - 19
+     - A queued ``inst_map K`` needs a move of resident R into bucket X while
+       ``inst_map J`` enters the read-modify-write pipeline and takes X's
+       last free entry. The move's write from its older read then overwrites
+       J, or J's write removes R, and R is in no bucket. An ``inst_unmap R``
+       racing the move brings R back.
+     - High
+     - A map edit runs to its end, both writes of a move included, before
+       the next map edit reads the map. Lookups keep flowing and find R in
+       its old entry, in both or in its new entry.
+     - ``ist.test_ist::test_edits_queued_behind_move``,
+       ``test_move_lookups_line_rate``, ``test_move_slot_updates``,
+       ``top.test_ist_move::test_edits_queued_behind_move`` and
+       ``test_moving_key_at_line_rate``, assertions of the ist checker
+   * - 20
+     - A rollback that will be refused, because a load overwrote its bank,
+       stops the canary all the same, and a stop in the cycle the last
+       vector passes could write OK and STOPPED for one command and overflow
+       the status FIFO.
+     - Medium
+     - The stop applies to every queued urgent command, refused or not. A
+       canary whose result was known by the stop cycle keeps it, and every
+       canary writes exactly one status word.
+     - ``top.test_canary_stop::test_refused_rollback_stops_canary``,
+       ``test_stop_at_last_comparison`` (stops one cycle before, in and one
+       cycle after the last comparison), status words counted against
+       credits in every canary-stop test
+   * - 21
+     - A canary stopped with vector reads in flight leaves their responses
+       on the read channel. The next load takes them as image words and
+       fails its CRC, or the next canary takes them as its first vectors.
+     - Medium
+     - A stopped canary issues no further reads and discards its
+       outstanding responses, and the next read command starts only after
+       the last of them has returned.
+     - ``top.test_canary_stop::test_forced_commit_with_reads_in_flight``,
+       ``test_stopped_reads_then_canary``, ``test_stop_mid_vector_then_load``
+   * - 22
+     - The documents gave the evaluator as 512 comparator lanes on banked
+       SRAM, while the unit compares every record a landing covers in the
+       cycle after the landing, and holds the records in flops.
+     - Low
+     - The documents state the organisation as built: 128 comparators per
+       group for each of the two landing ports (4,096), and 512 lanes that
+       each apply one result per cycle. A value select in every lane over
+       every queued value needs 1,040,384 two-input select cells of 16 bits
+       against 458,752 for the built selects (microarchitecture, section
+       2.5). The node records stay in flops because every record is read in
+       every cycle.
+     - ``make synth``: ofg_cmp 2,458,375 cells and 307,944 µm², setup met;
+       the record arrays are listed as ``synth::cmp_record_arrays``

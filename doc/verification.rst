@@ -67,10 +67,191 @@ the records involved. The table gives where each is checked.
    * - At most σ + ρt triggers in any t cycles
      - Scoreboard window check on every regulator, trg checker
 
-3. Coverage
+3. Key map
+==========
+
+The key map is checked against the reference model, which places, updates,
+moves and removes keys exactly as the interface specification describes
+(section 5.1). Every status of ``inst_map`` and ``inst_unmap`` is compared with
+the model's code and whole detail byte, and every message's map result and
+derived values are compared with the model's lookup and slot state. Crowded
+buckets are built by a sequence of ordinary map edits from the model, which
+fills the other bucket of every resident and leaves free entries only where a
+test asks for them.
+
+The ports show where a key sits only through later edits. A bucket's free
+entries are counted by probe keys that are inserted beside a full bucket
+until one insert is not plain, and the entry a key takes decides which
+resident a later move scans first. The tests use both to show which resident
+moved and where it went.
+
+A message that races a map edit is judged by replay. The model applies the
+edit between two messages of the stream, and the test passes when one such
+point explains every map result, derived value and record. With several
+queued edits each takes effect at a point no earlier than the one before it.
+
+The key map tests are listed in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``ist.test_ist::test_map_4096_keys_seed0``, ``seed1``, ``seed8776``,
+       ``seed6370``
+     - 4,096 random keys into an empty map, seeds that need no move, one move
+       and two moves
+     - Every status and detail byte, then messages on 60 random keys, the
+       moved keys and any refused key
+   * - ``ist.test_ist::test_move_each_place``
+     - A crowd that leaves room behind one of the eight residents, for every
+       place in the resident order, and behind a later resident as well
+     - The first resident with room moves, the new key takes its old entry,
+       messages find every resident and the new key, probes count the room
+       left behind every resident that had some, and the status latency with
+       and without a move
+   * - ``ist.test_ist::test_move_lowest_free_entry``
+     - A move into a bucket with entries 0 and 2 free, a key that can move
+       placed in the other free entry, then a move that scans that bucket
+     - The later move takes the entry behind the moved resident, which a
+       probe of the spare bucket shows
+   * - ``ist.test_ist::test_move_no_room``
+     - Nine keys of one bucket pair, and eight residents whose other buckets
+       are full
+     - MAP_FULL, and messages find the map and the slot state unchanged
+   * - ``ist.test_ist::test_move_lookups_line_rate``
+     - A key in every cycle, a free cycle after every three keys, or the pace
+       of 32-byte messages, on the moving key, the new key and a neighbour
+       while the move runs
+     - The moving key is found with its own slot in every message, the new
+       key from one point of the stream on, and the move within its bound at
+       the pace of 32-byte messages
+   * - ``ist.test_ist::test_move_slot_updates``
+     - Price and size updates of the moving key's slot through a move, then a
+       new key mapped onto that slot with ``reset_state``
+     - Derived values from the updated state, the clear at one point of the
+       stream
+   * - ``ist.test_ist::test_edits_queued_behind_move``
+     - A map into the bucket the move fills, an unmap of the moving key, a
+       second map of the same buckets and a map of the moving key again,
+       queued behind the move, with lookups of the moving key throughout
+     - Every status against the model in queue order, every message, and the
+       map afterwards
+   * - ``top.test_ist_move::test_full_set_under_traffic``
+     - 4,096 random keys with two moves mapped through the host port while
+       datagrams run on keys already mapped, the moving residents among them
+     - Every status and detail byte, every trigger, confirm and cancel, the
+       counters, and messages on the moved keys afterwards
+   * - ``top.test_ist_move::test_moving_key_at_line_rate``
+     - Back-to-back datagrams on the moving key during a move, then on the
+       moving key and the new key during a second move
+     - Every decision, trigger and log record against the model, the second
+       move by replay
+   * - ``top.test_ist_move::test_edits_queued_behind_move``
+     - The queued edits of the unit test rung back to back, with datagrams on
+       every key the edits leave in place
+     - Every status in queue order, every record, and a datagram on every key
+       afterwards
+   * - ``model``, ``test_instruments``
+     - The move in the model alone
+     - Resident order, lowest free entry, detail byte, slot state kept, and
+       the crowd sequences
+
+The capacity figure of the interface specification (section 5.1) is measured
+in the model by ``dv/unit/ist/map_capacity.py``, which inserts sets of 4,096
+random keys into an empty map and counts refusals and moves per set.
+
+4. Canary stop
+==============
+
+The canary stop is checked against the command queue of the reference model.
+The model takes the model commands in queue order, counts the urgent ones from
+their doorbell, refused later or not, and stops a running canary when one is
+rung. The number of vectors compared by the stop cycle is not a
+transaction-level fact, so every test arranges it: traffic that never leaves
+the receive side idle, or vector reads held by the memory model, give none,
+and a stop timed against the last comparison gives all or all but one. Every
+status word is compared with the model's code and detail byte, and the canary
+registers and the bank's canary flag are compared after every canary. Every
+test ends by reading the status FIFO empty, and checks that each credited
+doorbell returned exactly one status word and that all 16 credits are free.
+
+The cycle of a canary's last comparison is not seen at the ports. An
+unstopped run gives the irq rise of its status word, and with the offset of
+the interface specification and the delay of a cause (up to four cycles) the
+last comparison lies in a window of five cycles. A sweep of the stop over the
+window and one cycle either side must show a single flip from STOPPED to the
+kept result, and the flip is taken as the last comparison.
+
+The canary stop tests are listed in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``top.test_canary_stop::test_rollback_stops_canary_under_traffic``
+     - A load, a canary and a commit without force for the idle bank queued
+       under back-to-back datagrams, then a rollback once the canary runs
+     - STOPPED with no vector compared, NO_CANARY, NO_PREVIOUS within the stop
+       bound, and every message on the active bank and epoch
+   * - ``top.test_canary_stop::test_forced_commit_with_reads_in_flight``
+     - Vector reads held for 400 cycles, a forced commit of the canary's bank
+       while they are out, then the switch, a load into the drained bank and
+       a canary on it
+     - STOPPED with none compared, no vector read after the stop cycle, every
+       beat taken before the status word, the load's first read after the
+       last old beat and its CRC, the canary, and traffic on the reloaded bank
+   * - ``top.test_canary_stop::test_commit_waits_behind_passing_canary``
+     - A commit without force rung right behind a canary, with bursts of
+       traffic during the run
+     - The commit armed only after the pass and accepted at the switch
+   * - ``top.test_canary_stop::test_stop_at_last_comparison``
+     - Stops swept over the last comparison of a six-vector canary, then at
+       c - 1, c and c + 1
+     - One flip within the window, STOPPED with five compared at c - 1, OK at
+       c and c + 1, CANARY_CHECKED and the flag
+   * - ``top.test_canary_stop::test_refused_rollback_stops_canary``
+     - A rollback with no previous bank during a canary held by traffic, then
+       a rollback whose previous bank a load queued ahead of it overwrites
+     - Both canaries STOPPED, both rollbacks NO_PREVIOUS, the load run to its
+       end
+   * - ``top.test_canary_stop::test_canary_behind_and_ahead_of_urgent``
+     - A canary behind a load and a rollback the load makes refused, then
+       under traffic a canary queued behind a running one and ahead of a
+       forced commit of the active bank
+     - The canary behind passes, the running and the waiting canary both end
+       STOPPED with none compared, and a later canary passes
+   * - ``top.test_canary_stop::test_stopped_reads_then_canary``
+     - Held vector reads, a refused rollback, and a canary with other vectors
+       rung right behind it
+     - The new canary passes on its own data, and its first read comes after
+       the last old beat
+   * - ``top.test_canary_stop::test_stop_mid_vector_then_load``
+     - A stop six cycles ahead of the last comparison, with a load of the
+       canary's bank behind the refused rollback
+     - STOPPED with five compared, then the load, a canary on the new image
+       and traffic on it
+   * - ``model``, ``test_canary_stop``
+     - The command queue in the model alone
+     - Urgent count, stop outcomes, detail byte, and one status per command
+       over random queues
+
+The Murphi drafts of the interface specification (section 11.5) map onto
+these tests. The held queue and the refused rollback that did not stop the
+canary are covered by the first and fifth, the canary that ran with an
+urgent command queued by the sixth, the status written at the stop by the
+last, the comparisons counted after the stop by the stop at c - 1, and the
+status written before the read ended by the seventh. The canary stop has no
+cover point of its own, and the coverage figures of the results section were
+measured before these tests existed.
+
+5. Coverage
 ===========
 
-3.1 Metrics
+5.1 Metrics
 -----------
 
 Coverage is measured by Verilator with line and branch points
@@ -87,7 +268,7 @@ cover point must be hit at least once. A unit or cover point that misses and
 is listed in ``dv/known_issues.txt`` (as ``coverage::<unit>`` or
 ``coverage::<point>``) is reported as known and does not fail the run.
 
-3.2 Exclusions
+5.2 Exclusions
 --------------
 
 Exclusions are kept in ``dv/coverage/exclusions.tsv``, one per line with the
@@ -97,7 +278,7 @@ cannot be reached by construction. Code that the tests do not reach stays in
 the figures. An exclusion that matches no coverage point fails the run, so
 one that has gone stale after an edit is noticed.
 
-3.3 Running
+5.3 Running
 -----------
 
 ``make coverage`` builds every suite with coverage, runs it, and then merges
@@ -112,15 +293,15 @@ The cost of the instrumentation was measured on seven top-level tests run
 side by side on plain and coverage builds. Simulator CPU time rose by 23 % to
 73 % per test and by 35 % in all.
 
-4. Cover points
+6. Cover points
 ===============
 
-4.1 Corner cases of the requirements
+6.1 Corner cases of the requirements
 ------------------------------------
 
 The corner cases named by the requirements are covered by the points in the
 table. The last column names the tests that hit each point in the run of
-section 5.
+section 7.
 
 .. list-table::
    :header-rows: 1
@@ -165,7 +346,7 @@ section 5.
      - The same, while a trigger waits for ``tready``
      - ``top.test_regulators::test_sigma_closed_while_presented``
 
-4.2 Invariants
+6.2 Invariants
 --------------
 
 The cases that stress the invariants of section 2 are covered by the points
@@ -247,7 +428,7 @@ in the table.
      - A trigger completes its handshake on a regulator holding no token
      - ``top.test_regulators::test_sigma_closed_while_presented``
 
-4.3 Queues and host ports
+6.3 Queues and host ports
 -------------------------
 
 The full and error conditions of the queues and host ports are covered by the
@@ -282,7 +463,7 @@ the earlier tests never gave: more buys in one frame than the table holds
 ahead and swept over the frame end, a memory model that takes 16 read
 addresses while it holds its read data, and a held log write channel.
 
-5. Results
+7. Results
 ==========
 
 The figures in the table were measured by the two steps of ``make coverage``,

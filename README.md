@@ -25,11 +25,19 @@ sends (σ, ρ)-regulated buy and sell triggers on AXI4-Stream. It runs on one
 - Length-prefixed feed messages across word and datagram boundaries, 16
   message types with templates of up to 32 entries, quantizers
   `sat16((x - offset) >>> shift)` and up to eight landings per cycle.
-- An 8,192-entry two-way key map edited live, 4,096 slots of instrument state
-  with read-modify-write forwarding, and six derived features.
+- An 8,192-entry two-way key map edited live, which moves one resident entry
+  to its other bucket when both buckets of a new key are full, 4,096 slots of
+  instrument state with read-modify-write forwarding, and six derived
+  features.
 - Eight message contexts, packed per-group node lists, 16 group landing
   queues and 512 comparator lanes over 16 to 128 trees of depth 4 to 7, with
-  trees resolved on the leftmost alive leaf.
+  trees resolved on the leftmost alive leaf. The requirements ask for 512
+  comparator lanes on banked SRAM. As built, every record a landing covers is
+  compared in the cycle after the landing, by 128 comparators per group for
+  each of the two landing ports (msg and ist), 4,096 in all, and each of the
+  512 lanes applies one comparison result per cycle to its group's vectors.
+  The node records are flops in the lanes, because every record is read in
+  every cycle.
 - Signed 24-bit score with running bounds. A message is decided in the cycle
   after its last tree exits, or earlier with early decision on, when its
   bounds clear a threshold. Decisions leave out of message order, and log
@@ -38,7 +46,8 @@ sends (σ, ρ)-regulated buy and sell triggers on AXI4-Stream. It runs on one
   records, and a kill switch.
 - Double-banked profiles with a checked loader (CRC-32 and every range
   check), canary vectors run in receive idle time, commit at a sequence or at
-  the next message, rollback and epochs.
+  the next message, rollback and epochs. A rollback or forced commit queued
+  behind a running canary stops it, so it never waits on live traffic.
 - AXI4-Lite registers, a 16-credit command queue, status FIFO, feed
   configuration, 45 statistics counters and seven interrupt causes.
 - A decision log that writes a 128-bit record for every message into a host
@@ -114,7 +123,7 @@ which the trigger's `tvalid` rises.
 | Swap safety | 1,000 commits under full load, no mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages in back-to-back frames, every trigger's epoch and score from the model under its bank, no datagram dropped, met | `make swap` (top.test_swap_safety) |
 | Line and branch coverage per unit | 90 % of lines and branches | every unit met: lines 95.8 % (csr) to 100 %, branches 96.2 % (mdl) to 100 %, over the 222 tests of every suite and the coverage tests | `make coverage` |
 | Cover points of the verification plan | every point hit | 43 of 43 hit, the requirements' five corner cases included | `make coverage` |
-| Formal proofs at two trees of depth 2 and other small sizes | one epoch per message, early decisions that agree with the full score, at most σ + ρt triggers in any t cycles | 7 passed in 32 s on two cores: trg bucket bound and fsb, mdl, log FIFO and command queue FIFO ownership and order unbounded, acc early decision bounded at depth 7, carry-save tree complete at 4 operands | `make formal` |
+| Formal proofs at two trees of depth 2 and other small sizes | one epoch per message, early decisions that agree with the full score, at most σ + ρt triggers in any t cycles | 11 passed in 96 s at two jobs on a shared machine: trg bucket bound, fsb, mdl, log FIFO, command queue FIFO and rx payload FIFO (depth 4) ownership and order, csr dispatch and credits, and the M37 equivalence unbounded; csr command order and urgent count bounded at depth 8; acc early decision bounded at depth 7; carry-save tree complete at 4 operands | `make formal` |
 | Synthesis of the full design, slow corner, 2.56 ns | 0 ps or more | 2,788,928 cells and 280 macros in 429,742 µm², worst setup +86.2 ps, no negative slack, worst hold +5.3 ps before layout; per-unit figures below | `make synth` |
 | Gate-level simulation | netlist leaves reset from X with every control output known, passes one top-level test | every control output known in the 5,000 cycles after reset for all ten unit netlists (437,378 cells, ofg_cmp at two groups of eight lanes); test_smoke on ofg_top with nine unit netlists (328,518 cells, 280 macros) and ofg_cmp as RTL not completed | `make gls` |
 
@@ -170,7 +179,7 @@ node-record arrays of 64 × 92 bits are the only such case, because every word
 is read in the same cycle.
 
 The table gives the figures of `make synth` on commit a5cfba5, whose RTL is
-the RTL of this release. Synthesis took 46 minutes and the timing in OpenSTA
+that of this release apart from the four units timed again below. Synthesis took 46 minutes and the timing in OpenSTA
 21 minutes with a peak of 12.6 GB. OpenSTA needs that much free memory, and
 the kernel stopped it once when less was left beside other jobs.
 
@@ -199,6 +208,22 @@ flops. The second missed by 8.9 ps from the header decision in rx into msg,
 and the item word in rx is now chosen without that decision. The ready of the
 model commands to csr is now a flop as well.
 
+The canary stop, the key-map move and the rx FIFO depth parameter changed
+ofg_mdl, ofg_csr, ofg_ist and ofg_rx after that run. Each of the four was
+synthesized and timed again on its own against the same SDC (`make synth
+SYNTH_TOP=<unit>` on commit b1c66e6), with the results in the table. The full
+design has not been synthesized again since.
+
+| Unit | Cells | Macros | Area µm² | Worst setup | Worst hold | Make target |
+| --- | --- | --- | --- | --- | --- | --- |
+| ofg_csr | 40,039 | none | 5,907 | +846.8 ps | +5.3 ps | `make synth SYNTH_TOP=ofg_csr` |
+| ofg_ist | 60,270 | 156 fakeregfile_128x64 | 50,136 | +547.5 ps | +15.3 ps | `make synth SYNTH_TOP=ofg_ist` |
+| ofg_mdl | 47,194 | none | 6,779 | +170.1 ps | +34.5 ps | `make synth SYNTH_TOP=ofg_mdl` |
+| ofg_rx | 7,449 | 8 fakeregfile_128x64 | 3,224 | +471.4 ps | +5.3 ps | `make synth SYNTH_TOP=ofg_rx` |
+
+The worst path of ofg_mdl runs from the input `msg_mdl_seq` to the output
+`mdl_msg_epoch` through the unit, so it carries both port budgets.
+
 `make gls` runs outside CI, beside `make pnr`. Each unit is synthesized by the
 flow of `make synth` and simulated in Icarus 13 with the ASAP7 cell models of
 the platform and the fakeram models in `rtl/common/macros`, so every flop and
@@ -224,7 +249,7 @@ Failing tests stay in the suite and are listed with their reasons in
 
 - ofg_cmp compares every record a landing covers in the cycle after the push,
   two ports of 128 comparators in each group, so that a lane only picks result
-  bits. The unit is about 2.5 million cells (309,663 µm²), most of the
+  bits. The unit is 2,458,375 cells (307,944 µm² in `make synth`), most of the
   design's area. Its 16 node-record arrays stay in flops above the 4,096-bit
   macro threshold, because every word is read in the same cycle.
 - Each comparator group updates the vectors of two contexts per cycle, the
@@ -233,18 +258,22 @@ Failing tests stay in the suite and are listed with their reasons in
 - The largest depth-6 throughput profile uses runs of three and four nodes per
   feature and group, because runs of one or two cannot fill 126 nodes with at
   most 32 driving features.
-- The key map has no relocation. It refuses up to two of 4,096 random keys
-  (179 of 10,000 sets in the reference model), and keys chosen to share a
-  bucket pair fail after eight. The specification states the capacity, and the
-  ist unit tests map three sets with none, one and two refusals.
-- A running canary holds every later model command, and under sustained
-  traffic it makes no progress, so a rollback queued behind it waits.
-- The early-decision proof of acc is bounded at depth 7, and the rx payload
-  FIFO and the command dispatch and credits of ofg_csr_cmd have no proof
+- Keys chosen to share one pair of buckets still fail after eight, because a
+  move can only take a resident to the other bucket of the same pair. No set
+  of 4,096 random keys refused a key in 10,000 sets of the reference model.
+- A map edit, a move included, waits for cycles that message lookups leave
+  free. Messages short enough to bring a key in every cycle hold an edit until
+  the traffic leaves a free cycle. Back-to-back 32-byte messages leave a move
+  13 cycles long.
+- A canary still makes no progress under sustained traffic, and without an
+  urgent command queued the model commands behind it wait for it.
+- The early-decision proof of acc is bounded at depth 7, and the command order
+  and urgent count of ofg_csr_cmd are proved to depth 8 only
   (microarchitecture, section Formal proofs).
 - Besides the unit testbenches of cmp, acc and ist, a small trigger unit suite
   covers the output stage rule on its own.
-- Mutants: 30 rows over all ten units run in CI. One survivor (M37, the
-  context's mapped flag set at allocation) is listed in `dv/known_issues.txt`
-  with the stimuli tried, M05 and M08 are waived with reasons, and M31 is
-  proved equivalent by eqy (`dv/unit/acc/csa_levels.eqy`, not re-run in CI).
+- Mutants: 30 rows over all ten units run in CI. M05 and M08 are waived with
+  reasons. M31 is proved equivalent by eqy (`dv/unit/acc/csa_levels.eqy`, not
+  re-run in CI), and M37 (the context's mapped flag set at allocation) by the
+  SymbiYosys proof `fsb_mapped` of `make formal`, which compares the unit with
+  its mutant from reset.
