@@ -59,6 +59,7 @@ export MACRO_PLACE_HALO  = 2 2
 # ----------------------------------------------------------------------------
 # Timing repair
 # ----------------------------------------------------------------------------
-# Hold is repaired with a 5 ps margin so that the shifts of detailed routing
-# leave the fast corner at or above zero.
-export HOLD_SLACK_MARGIN = 5
+# Hold is repaired with a 20 ps margin so that the shifts of detailed routing
+# leave the fast corner at or above zero. The routed clock wires to the macros
+# can take more than 10 ps from paths that end at a macro input.
+export HOLD_SLACK_MARGIN = 20

@@ -65,7 +65,7 @@ def unit_row(out_dir, unit):
         slack[corner] = (float(setup), float(hold))
 
     # every step of the flow ends its log with its own time and memory
-    steps = [path for path in sorted(logs.glob("*.log")) if not path.name.endswith(".tmp.log")]
+    steps = [path for path in sorted(logs.glob("[0-9]_*.log")) if not path.name.endswith(".tmp.log")]
     if not any(path.name.startswith("6_report") for path in steps):
         raise ReportError(f"no final report step in {logs}")
     total = 0.0

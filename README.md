@@ -82,19 +82,24 @@ and `make synth` and `make pnr` run the implementation flow. None of these
 three run in CI.
 
 Two clean-clone runs of `.ci/run` with an empty HOME (`CI=true`) on an
-8-core machine running nothing else gave the figures in the table. The first
-found the compiler cache warm for `make test` only, the second for every build.
-Both ended with 321 passed, 0 failed.
+8-core machine running nothing else gave the first two rows of the table. The
+first found the compiler cache warm for `make test` only, the second for every
+build. Both ended with 321 passed, 0 failed. The third row is a clean-clone run
+of the current tree (commit d3a1620) with every compiler cache cold, while a
+layout ran on four of the eight cores. It ended with 366 passed, 0 failed.
 
 | Run | lint | elab | formal | mutants | test | coverage | Total | Processor |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | Coverage builds cold | 124 s | 309 s | 347 s | 611 s | 885 s | 1,119 s | 18 min 43 s | 8,737 s |
 | Every build warm | 113 s | 205 s | 236 s | 355 s | 473 s | 738 s | 12 min 22 s | 5,738 s |
+| Every build cold, layout alongside | 384 s | 634 s | 703 s | 1,165 s | 1,720 s | 2,244 s | 37 min 24 s | 12,698 s |
 
 Each time is the second at which the target ended, counted from the start of
-`make ci`. Lint, elab, test and mutants end within the ten minutes that CI
-aims at for them, and the whole run, with the proofs and the coverage run
-that CI adds once every unit runs at the top level, within its half hour.
+`make ci`. On an idle machine lint, elab, test and mutants end within the ten
+minutes that CI aims at for them, and the whole run, with the proofs and the
+coverage run that CI adds once every unit runs at the top level, within its
+half hour. The run with cold caches beside a layout took 37 minutes, over
+that aim.
 
 The swap-safety target of 1,000 commits under line-rate load runs in
 `make swap` (top.test_swap_safety with `OFG_SWAP_COMMITS=1000`), outside CI.
@@ -121,11 +126,11 @@ which the trigger's `tvalid` rises.
 | Throughput, 32-byte messages | line rate, no drops | 4.55 to 4.56 cycles per message decided against 4.58 arriving, no datagram dropped, for all four line-rate profiles | `make test` (top.test_throughput) |
 | Scores against the model | bit-exact | bit-exact for all four shapes | `make test` (top.test_eval_scores, top.test_smoke) |
 | Swap safety | 1,000 commits under full load, no mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages in back-to-back frames, every trigger's epoch and score from the model under its bank, no datagram dropped, met | `make swap` (top.test_swap_safety) |
-| Line and branch coverage per unit | 90 % of lines and branches | every unit met: lines 95.8 % (csr) to 100 %, branches 96.2 % (mdl) to 100 %, over the 222 tests of every suite and the coverage tests | `make coverage` |
+| Line and branch coverage per unit | 90 % of lines and branches | every unit met: lines 96.0 % (csr) to 100 %, branches 96.7 % (mdl) to 100 %, over the 269 tests of every suite | `make coverage` |
 | Cover points of the verification plan | every point hit | 43 of 43 hit, the requirements' five corner cases included | `make coverage` |
-| Formal proofs at two trees of depth 2 and other small sizes | one epoch per message, early decisions that agree with the full score, at most σ + ρt triggers in any t cycles | 11 passed in 96 s at two jobs on a shared machine: trg bucket bound, fsb, mdl, log FIFO, command queue FIFO and rx payload FIFO (depth 4) ownership and order, csr dispatch and credits, and the M37 equivalence unbounded; csr command order and urgent count bounded at depth 8; acc early decision bounded at depth 7; carry-save tree complete at 4 operands | `make formal` |
+| Formal proofs at two trees of depth 2 and other small sizes | one epoch per message, early decisions that agree with the full score, at most σ + ρt triggers in any t cycles | 11 passed in 69 s in the CI run of the third row above: trg bucket bound, fsb, mdl, log FIFO, command queue FIFO and rx payload FIFO (depth 4) ownership and order, csr dispatch and credits, and the M37 equivalence unbounded; csr command order and urgent count bounded at depth 8; acc early decision bounded at depth 7; carry-save tree complete at 4 operands | `make formal` |
 | Synthesis of the full design, slow corner, 2.56 ns | 0 ps or more | 2,788,928 cells and 280 macros in 429,742 µm², worst setup +86.2 ps, no negative slack, worst hold +5.3 ps before layout; per-unit figures below | `make synth` |
-| Gate-level simulation | netlist leaves reset from X with every control output known, passes one top-level test | every control output known in the 5,000 cycles after reset for all ten unit netlists (437,378 cells, ofg_cmp at two groups of eight lanes); test_smoke on ofg_top with nine unit netlists (328,518 cells, 280 macros) and ofg_cmp as RTL not completed | `make gls` |
+| Gate-level simulation | netlist leaves reset from X with every control output known, passes one top-level test | every control output known in the 5,000 cycles after reset for all ten unit netlists (437,378 cells, ofg_cmp at two groups of eight lanes); test_smoke on ofg_top with nine unit netlists (329,022 cells on commit 859e67f) and ofg_cmp as RTL not completed, its verilation still running at 3.6 GB after 15 minutes when last read | `make gls` |
 
 `make pnr` runs the flow unit by unit from `syn/pnr/config.mk` and
 `syn/pnr/constraints.sdc` (`PNR_UNITS`, `OFG_PARAMS` and `NUM_CORES` select
@@ -133,7 +138,8 @@ units, reduced sizes and cores). Port delays are counted from the clock at a
 flop of the unit, so that after clock-tree synthesis they carry the same
 insertion delay as the flops of the neighbouring units. Before clock-tree
 synthesis this is the ideal edge, so the `make synth` figures do not depend on
-it. Hold is repaired with a 5 ps margin.
+it. Hold is repaired with a 20 ps margin. The layouts in the table before
+ofg_acc used a 5 ps margin.
 
 The table gives the units laid out so far, each at full size on two cores.
 ofg_log was laid out from commit 42f2b00. ofg_rx was laid out from the tree as
@@ -145,16 +151,33 @@ constraints that timed every port against the bare clock.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | ofg_rx | 7,515 | 0 | 0 | +140.7 ps | +65.7 ps | +607.2 ps | +8.5 ps | `make pnr PNR_UNITS=ofg_rx` |
 | ofg_log | 6,517 | 0 | 0 | +538.3 ps | +13.9 ps | +807.9 ps | +10.4 ps | `make pnr PNR_UNITS=ofg_log` |
+| ofg_acc | 22,547 | 0 | 0 | +61.6 ps | +53.5 ps | +626.6 ps | −7.0 ps | `make pnr PNR_UNITS=ofg_acc` |
 
-Both units pass `make pnr`. ofg_log needed 124 hold buffers, all at inputs of
-its two register-file macros, which need 50 ps of hold.
+ofg_rx and ofg_log pass `make pnr`. ofg_log needed 124 hold buffers, all at
+inputs of its two register-file macros, which need 50 ps of hold. ofg_acc was
+laid out at full size on four cores from commit 859e67f, whose acc RTL is
+that of this release, and misses hold at the fast corner by 7.0 ps. The path
+runs from the input `cmp_acc_exit_leaf` to an address pin of a
+fakeram7_128x64 macro, which needs 50 ps of hold. The routed clock wire to the
+macro added 98 ps, and detailed routing took about 12 ps of the 5 ps margin
+that hold repair had left. The margin is now 20 ps, and the second attempt has
+not been run to its end. Its detailed routing took 1 hour 48 minutes and
+13.2 GB beside other jobs.
+
+The units past 40,000 cells are laid out at reduced sizes, which `syn/pnr.sh`
+sets unless `OFG_PARAMS` is given: ofg_msg with one landing per cycle and two
+message types (`LANDINGS 1 TYPES 2`, 45,676 cells in the flow's synthesis)
+and ofg_cmp with one group of four lanes (`GROUPS 1 LANES 4`, 36,611 cells).
+Neither has been laid out yet. ofg_ist (60,270 cells) and ofg_mdl (47,194)
+have no reduced size.
 
 ofg_csr (40,039 cells) was started from commit 8c89355 and did not finish.
 Clock-tree synthesis and global routing needed no hold buffers and left
 +566.4 ps of setup slack at the slow corner and +13.9 ps of hold slack at the
 fast corner. Detailed routing took 10.2 GB and was stopped after 45 minutes,
 half way through its first iteration, to leave memory for the full-design
-timing. The other units have not been laid out. An earlier attempt on ofg_trg
+timing. ofg_msg, ofg_ist, ofg_fsb, ofg_cmp, ofg_trg and ofg_mdl have not been
+laid out to the end, and ofg_rx not from its current RTL. An earlier attempt on ofg_trg
 was killed by signal 9 in detailed routing at about 11 GB.
 
 `make synth` synthesizes ofg_top at full size (`SYNTH_TOP` selects a unit).
