@@ -55,13 +55,22 @@ module ofg_csr_chk (
   // ==========================================================================
   // AXI4-Lite
   // ==========================================================================
+  // Outputs in reset are checked from the second clock edge in reset. A
+  // reset held low from time zero has no falling edge, so in simulation the
+  // flops take it only at the first edge.
+  logic reset_held;
+
+  initial reset_held = 1'b0;
+
+  always @(posedge clk) reset_held <= !rst_n;
+
   // reset is sampled as data here on purpose
   /* verilator lint_off SYNCASYNCNET */
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
+  assert property (@(posedge clk) reset_held && !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
 
   a_no_response_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axil_bvalid && !s_axil_rvalid);
+  assert property (@(posedge clk) reset_held && !rst_n |-> !s_axil_bvalid && !s_axil_rvalid);
   /* verilator lint_on SYNCASYNCNET */
 
   a_b_hold :

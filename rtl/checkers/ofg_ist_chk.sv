@@ -66,7 +66,7 @@ module ofg_ist_chk (
   logic       running_q;
 
   // assertions start in the cycle after reset ends
-  wire        off = !running_q;
+  wire        off = !rst_n || !running_q;
 
   wire        start_take = msg_ist_start_valid && ist_msg_ready;
   wire        sts_take = ist_csr_sts_valid && csr_ist_sts_ready;

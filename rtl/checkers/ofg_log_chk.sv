@@ -43,10 +43,19 @@ module ofg_log_chk (
   // ==========================================================================
   // Reset
   // ==========================================================================
+  // Outputs in reset are checked from the second clock edge in reset. A
+  // reset held low from time zero has no falling edge, so in simulation the
+  // flops take it only at the first edge.
+  logic reset_held;
+
+  initial reset_held = 1'b0;
+
+  always @(posedge clk) reset_held <= !rst_n;
+
   // reset is sampled as data here on purpose
   /* verilator lint_off SYNCASYNCNET */
   a_idle_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
+  assert property (@(posedge clk) reset_held && !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
   /* verilator lint_on SYNCASYNCNET */
 
   // ==========================================================================

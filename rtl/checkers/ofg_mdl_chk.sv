@@ -102,8 +102,17 @@ module ofg_mdl_chk (
   // ==========================================================================
   // Reset
   // ==========================================================================
+  // Outputs in reset are checked from the second clock edge in reset. A
+  // reset held low from time zero has no falling edge, so in simulation the
+  // flops take it only at the first edge.
+  logic reset_held;
+
+  initial reset_held = 1'b0;
+
+  always @(posedge clk) reset_held <= !rst_n;
+
   a_ready_reset :
-  assert property (@(posedge clk) !rst_n |-> !mdl_csr_cmd_ready && !m_axi_arvalid);
+  assert property (@(posedge clk) reset_held && !rst_n |-> !mdl_csr_cmd_ready && !m_axi_arvalid);
 
   // ==========================================================================
   // Ownership

@@ -56,8 +56,17 @@ module ofg_msg_chk (
   // ==========================================================================
   // Handshakes
   // ==========================================================================
+  // Outputs in reset are checked from the second clock edge in reset. A
+  // reset held low from time zero has no falling edge, so in simulation the
+  // flops take it only at the first edge.
+  logic reset_held;
+
+  initial reset_held = 1'b0;
+
+  always @(posedge clk) reset_held <= !rst_n;
+
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !msg_rx_ready);
+  assert property (@(posedge clk) reset_held && !rst_n |-> !msg_rx_ready);
 
   a_start_is_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) msg_mdl_start == alloc_fire);

@@ -77,8 +77,17 @@ module ofg_rx_chk #(
   // --------------------------------------------------------------------------
   // Handshake
   // --------------------------------------------------------------------------
+  // Outputs in reset are checked from the second clock edge in reset. A
+  // reset held low from time zero has no falling edge, so in simulation the
+  // flops take it only at the first edge.
+  logic reset_held;
+
+  initial reset_held = 1'b0;
+
+  always @(posedge clk) reset_held <= !rst_n;
+
   a_no_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !rx_msg_valid);
+  assert property (@(posedge clk) reset_held && !rst_n |-> !rx_msg_valid);
 
   a_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
