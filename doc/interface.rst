@@ -99,7 +99,10 @@ are 0, and received XGMII words are ignored. A frame whose
 start character arrives in the first cycle after the synchronized release is
 received. The synchronized reset is released at the second rising edge of
 ``clk`` after ``rst_n`` rises, so the XGMII word sampled at the third rising
-edge is the first one received. A frame cut by reset is lost.
+edge is the first one received. The ready outputs that are registered
+(``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready`` and
+``m_axi_bready``) rise at the third rising edge, one cycle after the release,
+and ``m_axi_rready`` rises at the second. A frame cut by reset is lost.
 
 ``ofg_ist`` clears its key map and slot state after reset by walking both
 memories for 4,096 cycles. Messages wait in the payload FIFO during the walk,
@@ -119,7 +122,8 @@ queue and FIFO is empty. Registers take the reset values of section 8.
 
 A frame starts with ``/S/`` (0xFB) in lane 0 or lane 4, followed by six
 preamble bytes 0x55 and the SFD 0xD5, and ends with ``/T/`` (0xFD) in any lane.
-A frame with a bad preamble is ignored. The table lists the checks applied to
+A frame with a bad preamble is not received and gets no datagram checks. It
+counts under counters 0 and 4 (section 8.1). The table lists the checks applied to
 every frame.
 
 .. list-table::
@@ -892,8 +896,9 @@ a read of it returns 0 and a write has no effect.
    * - 0x0304
      - LOG_STATUS
      - RO
-     - 0
-     - Bit 0 busy, bit 1 ring full, bit 2 stopped by a write error
+     - 0x2
+     - Bit 0 busy, bit 1 ring full (1 while LOG_SIZE is below 2), bit 2
+       stopped by a write error
    * - 0x0308
      - LOG_BASE_LO
      - RW
@@ -1214,7 +1219,7 @@ burst holds the records queued when it is issued, up to 16 beats, and ends at
 the last slot of the ring and at every 4 KB boundary. At most 16 bursts are
 waiting for a response. The first data beat of a burst follows its address
 handshake by at least one cycle, ``wlast`` marks its last beat, and
-``bready`` is 1 outside reset.
+``bready`` is 1 from the first cycle after the release of reset (section 3).
 
 
 9. Commands
