@@ -82,6 +82,7 @@ module ofg_msg (
 );
 
   `include "ofg_params.vh"
+  `include "ofg_msg_layout.vh"
   `include "ofg_image.vh"
 
   parameter integer LANDINGS = OFG_MSG_LAND;
@@ -90,17 +91,7 @@ module ofg_msg (
   // --------------------------------------------------------------------------
   // Local layout
   // --------------------------------------------------------------------------
-  localparam integer RING_WORDS = 8;
   localparam integer TABLES = 2 * TYPES;
-  localparam integer START_W = 5;
-  localparam integer NEED_W = 17;
-  localparam integer P_W = 6;
-  localparam integer ROW_PTR_W = 4;
-  localparam integer ROWS_W = 3;
-  localparam integer SUM_DMASK = 3;
-  localparam integer SUM_DFEAT = SUM_DMASK + OFG_DERIVED;
-  localparam integer SUM_W = SUM_DFEAT + OFG_DERIVED * OFG_FEAT_ID_W;
-  localparam integer QUANT_W = OFG_RAW_W + OFG_QSHIFT_W;
 
   // message classes
   localparam [1:0] CL_UNKNOWN = 2'd2;

@@ -55,6 +55,7 @@ module ofg_msg_frame (
 );
 
   `include "ofg_params.vh"
+  `include "ofg_msg_layout.vh"
   `include "ofg_image.vh"
 
   parameter integer TYPES = OFG_TYPES;
@@ -63,7 +64,6 @@ module ofg_msg_frame (
   // Local layout
   // --------------------------------------------------------------------------
   localparam integer REL_W = 17;
-  localparam integer NEED_W = 17;
   localparam integer TABLES = 2 * TYPES;
 
   localparam [2:0] PH_IDLE = 3'd0;

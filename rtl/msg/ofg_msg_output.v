@@ -70,6 +70,7 @@ module ofg_msg_output (
 );
 
   `include "ofg_params.vh"
+  `include "ofg_msg_layout.vh"
 
   parameter integer LANDINGS = OFG_MSG_LAND;
   parameter integer TYPES = OFG_TYPES;
@@ -78,11 +79,6 @@ module ofg_msg_output (
   // Local layout
   // --------------------------------------------------------------------------
   localparam integer TABLES = 2 * TYPES;
-  localparam integer SUM_PRICE = 1;
-  localparam integer SUM_SIZE = 2;
-  localparam integer SUM_DMASK = 3;
-  localparam integer SUM_DFEAT = SUM_DMASK + OFG_DERIVED;
-  localparam integer SUM_W = SUM_DFEAT + OFG_DERIVED * OFG_FEAT_ID_W;
 
   // message classes
   localparam [1:0] CL_NORMAL = 2'd0;
@@ -325,7 +321,7 @@ module ofg_msg_output (
       ist_start_ctx       <= start_ctx;
       ist_start_bank      <= start_bank;
       ist_start_flags     <= start_flag_v;
-      ist_start_has_key   <= start_summary[0];
+      ist_start_has_key   <= start_summary[SUM_KEY];
       ist_start_has_price <= start_summary[SUM_PRICE];
       ist_start_has_size  <= start_summary[SUM_SIZE];
       ist_start_dmask     <= start_summary[SUM_DMASK+:OFG_DERIVED];

@@ -18,8 +18,8 @@ module ofg_msg_quant (
 );
 
   `include "ofg_params.vh"
+  `include "ofg_msg_layout.vh"
 
-  localparam integer QUANT_W = OFG_RAW_W + OFG_QSHIFT_W;
 
   input wire clk;
 

@@ -68,6 +68,7 @@ module ofg_msg_queue (
 );
 
   `include "ofg_params.vh"
+  `include "ofg_msg_layout.vh"
 
   parameter integer TYPES = OFG_TYPES;
 
@@ -75,16 +76,10 @@ module ofg_msg_queue (
   // Local layout
   // --------------------------------------------------------------------------
   localparam integer TABLES = 2 * TYPES;
-  localparam integer START_W = 5;
-  localparam integer P_W = 6;
-  localparam integer ROW_PTR_W = 4;
-  localparam integer RING_ROWS = 8;
-  localparam integer ROWS_W = 3;
   localparam integer MQ_DEPTH = 4;
   localparam integer MQ_W = 2;
   localparam integer JOB_DEPTH = 4;
   localparam integer JOB_W = 2;
-  localparam integer RAM_ADDR_W = OFG_TYPE_W + 2;
 
   // message classes
   localparam [1:0] CL_NORMAL = 2'd0;

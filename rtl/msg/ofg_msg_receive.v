@@ -42,11 +42,11 @@ module ofg_msg_receive (
 );
 
   `include "ofg_params.vh"
+  `include "ofg_msg_layout.vh"
 
   // --------------------------------------------------------------------------
   // Local layout
   // --------------------------------------------------------------------------
-  localparam integer RING_WORDS = 8;
   localparam integer RING_W = 3;
   localparam integer CQ_DEPTH = 4;
   localparam integer CQ_W = 2;

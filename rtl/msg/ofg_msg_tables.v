@@ -28,6 +28,7 @@ module ofg_msg_tables (
 );
 
   `include "ofg_params.vh"
+  `include "ofg_msg_layout.vh"
   `include "ofg_image.vh"
 
   parameter integer TYPES = OFG_TYPES;
@@ -37,16 +38,6 @@ module ofg_msg_tables (
   // --------------------------------------------------------------------------
   localparam integer TABLES = 2 * TYPES;
   localparam integer ROWS = OFG_TPL_ENTRIES / OFG_LIST_ROW;
-  localparam integer RAM_ADDR_W = OFG_TYPE_W + 2;
-  localparam integer NEED_W = 17;
-  localparam integer START_W = 5;
-  localparam integer SUM_KEY = 0;
-  localparam integer SUM_PRICE = 1;
-  localparam integer SUM_SIZE = 2;
-  localparam integer SUM_DMASK = 3;
-  localparam integer SUM_DFEAT = SUM_DMASK + OFG_DERIVED;
-  localparam integer SUM_W = SUM_DFEAT + OFG_DERIVED * OFG_FEAT_ID_W;
-  localparam integer QUANT_W = OFG_RAW_W + OFG_QSHIFT_W;
   localparam integer KEY_W = OFG_PW_TABLE_W + 1 + OFG_PW_ADDR_W;
 
   input wire clk;
@@ -264,7 +255,7 @@ module ofg_msg_tables (
   end
 
   // ==========================================================================
-  // Staging and row pw_write-out
+  // Staging and row write-out
   // ==========================================================================
   reg flush_bank_q;
   reg [OFG_TYPE_W-1:0] flush_type_q;

@@ -61,6 +61,7 @@ module ofg_msg_walk (
 );
 
   `include "ofg_params.vh"
+  `include "ofg_msg_layout.vh"
   `include "ofg_image.vh"
 
   parameter integer SLOTS = OFG_MSG_LAND;
@@ -68,11 +69,6 @@ module ofg_msg_walk (
   // --------------------------------------------------------------------------
   // Local layout
   // --------------------------------------------------------------------------
-  localparam integer P_W = 6;
-  localparam integer ROW_PTR_W = 4;
-  localparam integer RING_ROWS = 8;
-  localparam integer ROWS_W = 3;
-  localparam integer RING_WORDS = 8;
 
   localparam [1:0] CL_NORMAL = 2'd0;
   localparam [1:0] CL_ABORT = 2'd1;
@@ -213,9 +209,11 @@ module ofg_msg_walk (
   reg [SLOTS-1:0] taken;
   reg [SLOTS-1:0] lands;
   reg [3:0] index;
+  reg chain;
   integer s;
 
   always @(*) begin
+    chain = 1'b1;
     for (s = 0; s < SLOTS; s = s + 1) begin
       index = {1'b0, cur_p[2:0]} + s[3:0];
       entry[s] = pair[OFG_LIST_W*index+:OFG_LIST_W];
@@ -225,7 +223,8 @@ module ofg_msg_walk (
       beyond[s] = cur_cut && field[s] && !lies_before(gpos[s], cur_epos);
       ready[s] = valid[s] &&
           (!field[s] || (!beyond[s] && arrived(gpos[s], avail_word, avail_valid, avail_bytes)));
-      taken[s] = ready[s] && ((s == 0) || taken[s-1]);
+      taken[s] = ready[s] && chain;
+      chain = taken[s];
       lands[s] = taken[s] && entry[s][OFG_TPL_LAND_BIT];
     end
   end
@@ -237,13 +236,15 @@ module ofg_msg_walk (
   reg     [3:0] land_count;
   reg           cut_stop;
   reg           all_taken;
+  reg           taken_before;
   integer       n;
 
   always @(*) begin
-    taken_count = 4'd0;
-    land_count  = 4'd0;
-    cut_stop    = 1'b0;
-    all_taken   = remain <= SLOTS[P_W-1:0];
+    taken_count  = 4'd0;
+    land_count   = 4'd0;
+    cut_stop     = 1'b0;
+    all_taken    = remain <= SLOTS[P_W-1:0];
+    taken_before = 1'b1;
     for (n = 0; n < SLOTS; n = n + 1) begin
       taken_count = taken_count + {3'd0, taken[n]};
       land_count  = land_count + {3'd0, lands[n]};
@@ -251,9 +252,10 @@ module ofg_msg_walk (
         all_taken = 1'b0;
       end
       // entries behind a cut never arrive, the first of them ends the walk
-      if (valid[n] && beyond[n] && !taken[n] && ((n == 0) || taken[n-1])) begin
+      if (valid[n] && beyond[n] && !taken[n] && taken_before) begin
         cut_stop = 1'b1;
       end
+      taken_before = taken[n];
     end
   end
 
