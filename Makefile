@@ -66,6 +66,7 @@ pnr:
 
 # gate-level reset checks and smoke test, a release check outside CI
 gls:
+	$(PYTHON) dv/gls/check_cells.py --build $(BUILD)/gls/cells
 	$(PYTHON) dv/gls/run_gls.py --build $(BUILD)/gls
 
 clean:

@@ -264,7 +264,17 @@ count, and a build with the ASAP7 cell models had not finished verilation
 after 59 minutes at 9.2 GB. The smoke model is therefore built from each unit
 netlist with its cells replaced by their Liberty functions and flattened by
 Yosys, which keeps every flop with its clock edge and asynchronous clear or
-preset (`--cell-models` builds it from the cell models instead). Verilator is
+preset (`--cell-models` builds it from the cell models instead). Before any
+synthesis, `make gls` runs `dv/gls/check_cells.py`, which converts every cell
+that synthesis may use (the five libraries less the dont_use cells, 121
+cells) in the same way and compares it in Icarus with its ASAP7 Verilog
+model. A combinational cell gets every input vector. A flop or latch gets a
+walk of single-input changes that must apply every change from every state
+it reaches, and while clear and preset are both asserted its output must
+also match the clear_preset_var values of the Liberty. Yosys takes the
+priority of clear and preset from those values. Both are L in DFFASRHQNx1,
+the only such flop, so SETN wins and QN is low. A mismatch fails the target
+before the first synthesis. Verilator is
 two-state either way, so unknown values are checked only by the Icarus reset
 runs. On the unit netlists of commit 94ad3db, whose unit logic is that of this
 release, the build took 16 minutes with a peak of 5.9 GB, and test_smoke
