@@ -26,14 +26,72 @@ declare -A reduced=(
   [ofg_cmp]="GROUPS 1 LANES 4"
 )
 
+# ----------------------------------------------------------------------------
+# Per-unit floorplan, clock tree and repair
+# ----------------------------------------------------------------------------
+# ofg_fsb has 5,431 pins and 56 register files whose pins face 4 um channels
+# at 40%, and global routing did not converge. At 22% the 56 macros with their
+# halos take 47,400 um2 of an 82,800 um2 core, and the pins fill 45% of the
+# edge slots instead of 60%.
+declare -A core_utilization=(
+  [ofg_fsb]=22
+)
+
+# Each register file has about 210 pins on one 33.6 um edge. A 6 um halo leaves
+# 12 um between columns with 8 um of cell rows beside the pins, so tie cells
+# and drivers sit at the macro, and the 4 um halo gives 8 um row gaps for the
+# horizontal routes that only M6 can carry over a macro.
+declare -A macro_halo=(
+  [ofg_fsb]="6 4"
+)
+
+# A macro clock pin loads 25 fF. The default clusters of four pins within
+# 67 um gave leaf wires of up to 170 ps at the fast corner and macro clocks
+# up to 180 ps after the flops that drive their address pins. One macro per
+# cluster keeps each leaf wire to a few microns.
+declare -A cts_args=(
+  [ofg_fsb]="-sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 -macro_clustering_max_diameter 10"
+)
+
+# The ofg_fsb ports from acc_fsb_dec_* and ist_fsb_done_* to fsb_trg_* pass
+# through logic and no register. Their wires to pins spread over the die took
+# 334 ps of the 1,027 ps path that missed setup, so the pins share one place.
+declare -A io_constraints=(
+  [ofg_fsb]="$root/syn/pnr/ofg_fsb_io.tcl"
+)
+
+# ofg_fsb wires 96 input bits straight to output ports, which ends each hold
+# repair call early (see the script), so the repair is called again after
+# clock-tree synthesis
+declare -A post_cts=(
+  [ofg_fsb]="$root/syn/pnr/hold_passes.tcl"
+)
+
 flow() {
   local params=${reduced[$1]:-}
+  local settings=()
+  if [[ -n ${core_utilization[$1]:-} ]]; then
+    settings+=("CORE_UTILIZATION=${core_utilization[$1]}")
+  fi
+  if [[ -n ${macro_halo[$1]:-} ]]; then
+    settings+=("MACRO_PLACE_HALO=${macro_halo[$1]}")
+  fi
+  if [[ -n ${cts_args[$1]:-} ]]; then
+    settings+=("CTS_ARGS=${cts_args[$1]}")
+  fi
+  if [[ -n ${io_constraints[$1]:-} ]]; then
+    settings+=("IO_CONSTRAINTS=${io_constraints[$1]}")
+  fi
+  if [[ -n ${post_cts[$1]:-} ]]; then
+    settings+=("POST_CTS_TCL=${post_cts[$1]}")
+  fi
   make -f "$flow_home/Makefile" \
     DESIGN_CONFIG="$root/syn/pnr/config.mk" \
     OFG_TOP="$1" \
     OFG_PARAMS="${OFG_PARAMS-$params}" \
     WORK_HOME="$out_dir/$1" \
     NUM_CORES="$cores" \
+    "${settings[@]}" \
     "${@:2}"
 }
 

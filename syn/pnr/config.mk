@@ -54,7 +54,7 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
-export MACRO_PLACE_HALO  = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 
 # ----------------------------------------------------------------------------
 # Timing repair

@@ -153,6 +153,25 @@ one group of four lanes (`GROUPS 1 LANES 4`, 36,611 cells). ofg_ist
 (60,270 cells in `make synth`) and ofg_mdl (47,194) have no reduced size and
 are laid out at full size, which needs up to 18 GB in detailed routing.
 
+Every unit is laid out from the settings of `syn/pnr/config.mk` except
+ofg_fsb, for which `syn/pnr.sh` passes the settings in the table below. The
+unit has 5,431 pins and 56 register files with about 210 connected pins each,
+and its decision stream runs from input ports to output ports through logic
+and no register.
+
+| Setting | ofg_fsb | Default | Reason |
+| --- | --- | --- | --- |
+| `CORE_UTILIZATION` | 22 | 40 | room for the macros with their halos, and the pins fill 45% of the edge slots instead of 60% |
+| `MACRO_PLACE_HALO` | 6 4 | 2 2 | cell rows beside the macro pins and wider gaps between macro rows |
+| `CTS_ARGS` | clusters of one macro (2 clock pins within 10 µm) | clusters of 4 clock pins within 67 µm | short clock leaf wires to the 25 fF macro clock pins |
+| `IO_CONSTRAINTS` | `syn/pnr/ofg_fsb_io.tcl` | none | the 209 pins of `acc_fsb_dec_*`, `ist_fsb_done_*` and `fsb_trg_*` share 48 µm of the bottom edge |
+| `POST_CTS_TCL` | `syn/pnr/hold_passes.tcl` | none | hold repair is called again while it still adds buffers |
+
+The repair is called again because ofg_fsb passes `ist_fsb_land_value` straight
+to 96 bits of `fsb_cmp_push_value`. Such a path keeps a hold slack of +10 ps
+against the 20 ps margin, the repair backs out every buffer it puts on it, and
+each backed-out buffer ends one call of the repair early.
+
 The table gives every unit with the size it is laid out at, the commit it was
 laid out from and the figures of `syn/pnr/summary.py`. A unit with no figures
 has not been laid out to the end from its current RTL. The RTL of every
@@ -192,6 +211,15 @@ clock-tree synthesis and repair it missed setup by 3.1 ps at the output
 `fsb_trg_seq` and hold by 35.4 ps at read-address pins of the directory
 register files, whose hold requirement the repair could not meet within its
 20 ps margin.
+The settings above answer the three misses of that attempt, and the second
+attempt has not been run. 97% of the routing overflow lay over the register
+files or within their 2 µm halos, where cell rows are cut, so the 3,808 tie
+cells of the macro pins sat 28 µm from their pins on average. The setup miss
+lies on the path from `ist_fsb_done_ctx` to `fsb_trg_seq`, whose 1,027 ps held
+515 ps of logic and 334 ps at the ports, in port drive, port buffers and the
+wires to pins on the far side of the logic. The hold miss came from
+macro clocks that arrived up to 181 ps after the flops driving the read
+addresses at the fast corner, and from a repair that ended after two passes.
 
 `make synth` synthesizes ofg_top at full size (`SYNTH_TOP` selects a unit).
 Instances that elaborate to the same netlist are mapped once, and shared
