@@ -634,17 +634,52 @@ cycle, the read cycle and everything waiting.
 2.7 Triggers (ofg_trg)
 ----------------------
 
-trg holds the 65 regulators, one output stage and the 64-entry outstanding
-table. Admission, token take and table fetch follow section 7 of the interface
-specification. A decision beat from fsb is admitted and its record registered
-in the cycle it arrives. The output stage counts as free when its trigger
-completes its handshake in the same cycle, so triggers can leave back to back.
+trg holds the 65 regulators, the output stage with one waiting-trigger
+register, and the 64-entry outstanding table. Admission, token take and table
+fetch follow section 7 of the interface specification. A decision beat from
+fsb is admitted and its record registered in the cycle it arrives. The output
+stage counts as free when its record completes its handshake in the same
+cycle, so triggers can leave back to back.
+
+A confirm or cancel held by ``m_axis_tready`` cannot be withdrawn, so a
+trigger admitted in that state is registered in the waiting register instead
+of the output stage. It moves to the output stage in the cycle after the held
+record's handshake, ahead of the prefetch queue of confirm and cancel
+records. While it waits, the output-busy term refuses the next decision and
+its group and global tokens count as owed. Admission reads ``m_axis_tready``
+only in the output-busy term, and every output of trg is a register. The
+table lists the registers of the output stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Content
+   * - ``out_valid_q``, ``out_trigger_q``, ``out_cancel_q``
+     - 1 each
+     - Record presented, and whether it is a trigger or a cancel
+   * - ``out_group_q``
+     - 6
+     - Group regulator of the presented trigger
+   * - ``out_data_q``
+     - 128
+     - Presented record (``m_axis_tdata``)
+   * - ``wait_valid_q``
+     - 1
+     - Trigger waiting behind a presented confirm or cancel
+   * - ``wait_group_q``
+     - 6
+     - Group regulator of the waiting trigger
+   * - ``wait_data_q``
+     - 128
+     - Record of the waiting trigger
 
 Decisions arrive out of message order, so the entries of two frames can be
 interleaved in the table. A frame-end beat resolves the open entries tagged
 with its frame, and the table is read in trigger order, waiting on the oldest
 entry until it is resolved. Confirm and cancel records are taken from it
-whenever no trigger waits.
+whenever no trigger takes the output stage.
 
 2.8 Model banks (ofg_mdl)
 -------------------------
@@ -1090,11 +1125,13 @@ a bounded proof holds in as many cycles after reset as its depth.
      - Sum plus carry equals the sum of the operands modulo 2\ :sup:`19`
      - bitwuzla, combinational, complete
    * - ``trg_bucket``
-     - One ``ofg_trg_bucket`` behind a one-record output stage, with
-       ``reg_set`` at any time, σ up to 7 and den up to 10
+     - One ``ofg_trg_bucket`` behind an output stage that presents triggers,
+       confirms and cancels and holds one waiting trigger, with ``reg_set``
+       at any time, σ up to 7 and den up to 10
      - At most σ + ρt triggers in any window of t cycles (a window deficit
        of at most den × σ), with deficit + den × tokens + fraction at most
-       den × σ, tokens at most σ, and one token held for a staged trigger
+       den × σ, tokens at most σ, one token held for a presented or waiting
+       trigger, and a trigger waiting only behind a confirm or cancel
      - yices, 3-induction, unbounded
    * - ``fsb_ctx``
      - ``ofg_fsb_ctx`` with four contexts and every input free

@@ -662,8 +662,9 @@ these hold:
   flags ABORT, UNKNOWN, NO_MODEL or CANARY,
 * the slot's group regulator and the global regulator each hold a token,
 * the engine is not halted,
-* the output stage holds no trigger, or its trigger completes its handshake
-  in this cycle,
+* no trigger waits behind the output stage (section 7.3), and the output
+  stage holds no trigger or its trigger completes its handshake in this
+  cycle,
 * the outstanding-trigger table (64 entries) has a free entry.
 
 At most one decision is offered per cycle, and a second decision ready in
@@ -671,13 +672,16 @@ the same cycle is offered in a later one. A decision that is not admitted is
 suppressed and counted once, under the first failing reason of the list:
 halted, disabled or unmapped, no group token, no global token, output busy,
 table full. An unmapped or disabled instrument is such a reason, and the
-message keeps its one decision. The two tokens are taken at
-the AXI4-Stream handshake of the trigger record. When the trigger in the
-output stage draws on the same regulator as the decision, its token counts as
-already spent. The token count never goes below zero. A trigger has left once
-``m_axis_tvalid`` is asserted with it. The trigger counter (counter 16) counts
-at the handshake, and the cancel counter (counter 23) at the cancel's
-handshake.
+message keeps its one decision. Output busy applies only while a trigger is
+presented or waiting and does not complete its handshake in this cycle. A
+confirm or cancel in the output stage is never a reason, because a decision
+admitted behind it waits. The two tokens are taken at the AXI4-Stream
+handshake of the trigger record. When a presented or waiting trigger draws on
+the same regulator as the decision, its token counts as already spent. The
+token count never goes below zero. A trigger has left once ``m_axis_tvalid``
+is asserted with it, and a waiting trigger has not yet left. The trigger
+counter (counter 16) counts at the handshake, and the cancel counter
+(counter 23) at the cancel's handshake.
 
 7.3 Records
 -----------
@@ -725,7 +729,13 @@ given in the table.
      - ``tod_ns[38:0]`` at the frame's start character
      - stamp of the trigger
 
-A trigger record has strict priority over confirm and cancel records.
+A trigger record has strict priority over confirm and cancel records. A
+presented record is never withdrawn, so a trigger admitted while a confirm or
+cancel is presented and not taken waits behind that record. It is presented
+in the cycle after that record's handshake, ahead of every other queued
+confirm or cancel. Its frame's status resolves a waiting trigger in the same
+way as a trigger that has left (section 7.4), and its confirm or cancel
+follows it.
 
 7.4 Confirm and cancel
 ----------------------
@@ -749,11 +759,14 @@ known.
 
 ``eng_halt`` acts at its doorbell write. From the next cycle no decision is
 admitted. A trigger already presented on the stream completes its handshake
-and then gets a cancel. Every trigger that has left without its confirm or
-cancel gets a cancel, and nothing more is sent for it. A confirm that is
-queued but not yet presented on the stream when the halt acts is replaced by
-a cancel, while a confirm already presented completes its handshake unchanged.
-Tokens are not refunded. ``eng_resume`` reopens admission.
+and then gets a cancel. A trigger waiting behind a presented confirm or cancel
+when the halt acts is presented after that record's handshake, completes its
+own handshake and then also gets a cancel. Every trigger that has left without
+its confirm or cancel gets a cancel, and nothing more is sent for it. A
+confirm that is queued but not yet presented on the stream when the halt acts
+is replaced by a cancel, while a confirm already presented completes its
+handshake unchanged. Tokens are not refunded. ``eng_resume`` reopens
+admission.
 
 8. Registers
 ============

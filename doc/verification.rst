@@ -37,7 +37,8 @@ The suites are given in the table. ``make test`` runs all of them.
    * - ``rx``, ``cmp``, ``acc``, ``ist``, ``trg``
      - One unit each
      - Item timing of the payload FIFO under framer stalls, queue limits,
-       bound arithmetic, key map capacity and back-to-back trigger admission
+       bound arithmetic, key map capacity, back-to-back trigger admission
+       and triggers waiting behind a held confirm
    * - ``model``, ``sw``
      - Python
      - Reference model against onnxruntime, register header

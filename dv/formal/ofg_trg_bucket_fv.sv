@@ -12,16 +12,22 @@ module ofg_trg_bucket_fv (
     input wire [7:0] set_den,
     input wire       candidate,
     input wire       candidate_draws,
+    input wire       close_ready,
     input wire       tready
 );
 
   // ==========================================================================
   // Output stage
   // ==========================================================================
-  // The stage holds one record. A trigger in it still owes one token of each
-  // bucket it draws on, so admission of a second one needs two tokens.
+  // The stage presents one trigger, confirm or cancel, and a trigger admitted
+  // while a confirm or cancel is held waits behind it. A presented or waiting
+  // trigger still owes one token of each bucket it draws on, so admission of
+  // a second one needs two tokens.
   reg        stage_valid_q;
+  reg        stage_trigger_q;
   reg        stage_draws_q;
+  reg        wait_valid_q;
+  reg        wait_draws_q;
 
   wire [7:0] tokens;
   wire [7:0] fraction;
@@ -30,18 +36,30 @@ module ofg_trg_bucket_fv (
   wire [7:0] den;
 
   wire       stage_free = !stage_valid_q || tready;
-  wire       stage_take = stage_valid_q && tready && stage_draws_q;
-  wire       owed = stage_valid_q && stage_draws_q;
+  wire       stage_trigger = stage_valid_q && stage_trigger_q;
+  wire       stage_take = stage_trigger && tready && stage_draws_q;
+  wire       owed = (stage_trigger && stage_draws_q) || (wait_valid_q && wait_draws_q);
+  wire       busy = wait_valid_q || (stage_trigger && !tready);
   wire       ready = (|tokens[7:1]) || (tokens[0] && !owed);
-  wire       admit = candidate && stage_free && (!candidate_draws || ready);
+  wire       admit = candidate && !busy && (!candidate_draws || ready);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_valid_q <= 1'b0;
-      stage_draws_q <= 1'b0;
-    end else if (stage_free) begin
-      stage_valid_q <= admit;
-      stage_draws_q <= admit && candidate_draws;
+      stage_valid_q   <= 1'b0;
+      stage_trigger_q <= 1'b0;
+      stage_draws_q   <= 1'b0;
+      wait_valid_q    <= 1'b0;
+      wait_draws_q    <= 1'b0;
+    end else begin
+      if (stage_free) begin
+        stage_valid_q   <= wait_valid_q || admit || close_ready;
+        stage_trigger_q <= wait_valid_q || admit;
+        stage_draws_q   <= wait_valid_q ? wait_draws_q : admit && candidate_draws;
+      end
+      wait_valid_q <= !stage_free && (wait_valid_q || admit);
+      if (!stage_free && admit) begin
+        wait_draws_q <= candidate_draws;
+      end
     end
   end
 
@@ -113,6 +131,7 @@ module ofg_trg_bucket_fv (
       f_rate_args : assert (den != 8'd0 && num <= den);
       f_owed_token : assert (!owed || settle_q || tokens != 8'd0);
       f_settle_owed : assert (!settle_q || owed);
+      f_wait_close : assert (!wait_valid_q || (stage_valid_q && !stage_trigger_q));
       f_ranges : assert (sigma <= 8'd7 && den <= 8'd10 && deficit_q < 20'd128);
       f_credit : assert (credit_used <= credit_full);
     end

@@ -20,6 +20,9 @@ module ofg_trg_chk (
     input wire         trigger_hs,
     input wire         close_hs,
     input wire         stage_trigger,
+    input wire         wait_valid_q,
+    input wire [  5:0] wait_group_q,
+    input wire [127:0] wait_data_q,
     input wire         beat_frame_end,
     input wire [  5:0] out_group_q,
     input wire [  6:0] table_count,
@@ -53,6 +56,32 @@ module ofg_trg_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid |-> m_axis_tdata[127:126] != 2'd0 && m_axis_tdata[125:124] != 2'd0
                         && m_axis_tdata[125:124] != 2'd3);
+`endif
+
+  // ==========================================================================
+  // Waiting trigger
+  // ==========================================================================
+`ifndef FORMAL
+  a_wait_behind_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wait_valid_q |-> m_axis_tvalid && !stage_trigger);
+
+  a_wait_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wait_valid_q && !m_axis_tready |=> wait_valid_q && $stable(
+      wait_data_q
+  ) && $stable(
+      wait_group_q
+  ));
+
+  // the waiting trigger is the next record presented, whatever else is queued
+  a_wait_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wait_valid_q && close_hs |=> !wait_valid_q && stage_trigger && m_axis_tdata == $past(
+      wait_data_q
+  ) && out_group_q == $past(
+      wait_group_q
+  ));
 `endif
 
   // ==========================================================================
@@ -170,8 +199,8 @@ module ofg_trg_chk (
   // ==========================================================================
   // Per regulator, deficit tracks max(den * A - num * t) over windows ending
   // now, so deficit <= den * sigma is the sigma + rho * t bound on the stream.
-  // It restarts at reg_set, and a trigger that was presented (or admitted)
-  // before that reg_set is left out of the count.
+  // It restarts at reg_set, and a trigger that was presented, waiting or
+  // admitted before that reg_set is left out of the count.
   for (genvar r = 0; r < REGS; r++) begin : g_reg
     wire  [ 7:0] tokens = bucket_tokens[r*8+:8];
     wire  [ 7:0] fraction = bucket_fraction[r*8+:8];
@@ -179,12 +208,13 @@ module ofg_trg_chk (
     wire  [ 7:0] num = bucket_num[r*8+:8];
     wire  [ 7:0] den = bucket_den[r*8+:8];
     wire         draws = (r == GLOBAL) ? 1'b1 : (out_group_q == r[5:0]);
+    wire         wait_draws = wait_valid_q && (r == GLOBAL || wait_group_q == r[5:0]);
     wire         take = trigger_hs && draws;
 
     logic [19:0] deficit;
     logic        settle;
 
-    wire         owed = stage_trigger && draws;
+    wire         owed = (stage_trigger && draws) || wait_draws;
     wire  [19:0] credit_used = deficit + 20'(den) * 20'(tokens) + 20'(fraction);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -193,7 +223,7 @@ module ofg_trg_chk (
         settle  <= 1'b0;
       end else if (bucket_set[r]) begin
         deficit <= '0;
-        settle  <= (stage_trigger && draws && !trigger_hs) ||
+        settle  <= (stage_trigger && draws && !trigger_hs) || wait_draws ||
                    (admit && (r == GLOBAL || fsb_trg_rgroup == r[5:0]));
       end else begin
         if (take && settle) begin

@@ -79,11 +79,17 @@ module ofg_trg (
   reg [OFG_RGRP_W-1:0] out_group_q;
   reg [OFG_AXIS_W-1:0] out_data_q;
 
+  // trigger admitted behind a presented confirm or cancel
+  reg wait_valid_q;
+  reg [OFG_RGRP_W-1:0] wait_group_q;
+  reg [OFG_AXIS_W-1:0] wait_data_q;
+
   wire stage_free = !out_valid_q | m_axis_tready;
   wire stage_hs = out_valid_q & m_axis_tready;
   wire trigger_hs = stage_hs & out_trigger_q;
   wire close_hs = stage_hs & !out_trigger_q;
   wire stage_trigger = out_valid_q & out_trigger_q;
+  wire stage_busy = wait_valid_q | (stage_trigger & !m_axis_tready);
 
   // ==========================================================================
   // Regulators
@@ -156,22 +162,26 @@ module ofg_trg (
   wire candidate = beat_decision & beat_side;
   wire disabled = !fsb_trg_mapped | !fsb_trg_enable | (|(fsb_trg_flags & BLOCK_FLAGS));
 
-  // The trigger in the output stage still owes its tokens, so one token of
-  // each regulator it draws on is not available to the next decision.
+  // A presented or waiting trigger still owes its tokens, so one token of
+  // each regulator it draws on is not available to the next decision. The
+  // two never hold a trigger at the same time.
   wire [TW-1:0] group_tokens = bucket_tokens[fsb_trg_rgroup*TW+:TW];
   wire [TW-1:0] global_tokens = bucket_tokens[GLOBAL*TW+:TW];
-  wire group_owed = stage_trigger & (out_group_q == fsb_trg_rgroup);
+  wire trigger_owed = stage_trigger | wait_valid_q;
+  wire group_owed = (stage_trigger & (out_group_q == fsb_trg_rgroup)) |
+                    (wait_valid_q & (wait_group_q == fsb_trg_rgroup));
   wire group_ready = (|group_tokens[TW-1:1]) | (group_tokens[0] & !group_owed);
-  wire global_ready = (|global_tokens[TW-1:1]) | (global_tokens[0] & !stage_trigger);
+  wire global_ready = (|global_tokens[TW-1:1]) | (global_tokens[0] & !trigger_owed);
 
   wire block_halt = csr_trg_halt;
   wire block_disabled = !block_halt & disabled;
   wire block_group = !block_halt & !disabled & !group_ready;
   wire block_global = !block_halt & !disabled & group_ready & !global_ready;
   wire pass_tokens = !block_halt & !disabled & group_ready & global_ready;
-  wire block_busy = pass_tokens & !stage_free;
-  wire block_table = pass_tokens & stage_free & table_full;
-  wire admit = candidate & pass_tokens & stage_free & !table_full;
+  wire block_busy = pass_tokens & stage_busy;
+  wire block_table = pass_tokens & !stage_busy & table_full;
+  wire admit = candidate & pass_tokens & !stage_busy & !table_full;
+  wire admit_wait = admit & !stage_free;
 
   wire [OFG_AXIS_W-1:0] trigger_record = {
     OFG_REC_TRIGGER,
@@ -250,7 +260,7 @@ module ofg_trg (
   wire [ENTRY_W-1:0] rd_data;
 
   wire               close_valid = (pf_count_q != 2'd0);
-  wire               close_pop = close_valid & stage_free & !admit;
+  wire               close_pop = close_valid & stage_free & !admit & !wait_valid_q;
   wire               fetch_ready = (fetch_ptr_q != alloc_ptr_q) & !entry_open_q[fetch_index];
   wire [        2:0] pf_after = {1'b0, pf_count_q} + {2'd0, rd_pending_q} - {2'd0, close_pop};
   wire               fetch = fetch_ready & (pf_after < 3'd2);
@@ -350,7 +360,10 @@ module ofg_trg (
   // ==========================================================================
   // Output stage
   // ==========================================================================
-  // Triggers take the stage ahead of any confirm or cancel record.
+  // Triggers take the stage ahead of any confirm or cancel record. A trigger
+  // admitted while a confirm or cancel is held by tready waits in its own
+  // register, because a presented record cannot be withdrawn, and takes the
+  // stage in the cycle after that record's handshake.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q   <= 1'b0;
@@ -359,15 +372,34 @@ module ofg_trg (
       out_group_q   <= {OFG_RGRP_W{1'b0}};
       out_data_q    <= {OFG_AXIS_W{1'b0}};
     end else if (stage_free) begin
-      out_valid_q   <= admit | close_valid;
-      out_trigger_q <= admit;
-      out_cancel_q  <= !admit & close_valid & !close_confirm;
-      if (admit) begin
+      out_valid_q   <= wait_valid_q | admit | close_valid;
+      out_trigger_q <= wait_valid_q | admit;
+      out_cancel_q  <= !wait_valid_q & !admit & close_valid & !close_confirm;
+      if (wait_valid_q) begin
+        out_group_q <= wait_group_q;
+        out_data_q  <= wait_data_q;
+      end else if (admit) begin
         out_group_q <= fsb_trg_rgroup;
         out_data_q  <= trigger_record;
       end else if (close_valid) begin
         out_data_q <= close_record;
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_valid_q <= 1'b0;
+    end else begin
+      wait_valid_q <= !stage_free & (wait_valid_q | admit);
+    end
+  end
+
+  // group and record are read only while a trigger waits
+  always @(posedge clk) begin
+    if (admit_wait) begin
+      wait_group_q <= fsb_trg_rgroup;
+      wait_data_q  <= trigger_record;
     end
   end
 

@@ -78,6 +78,7 @@ class Scoreboard:
     resume_cycle: int = None
     last_index: int = -1
     last_closed: int = -1
+    previous: Record = None
     confirms: int = 0
     cancels: int = 0
 
@@ -102,6 +103,7 @@ class Scoreboard:
         self.closed_frames.clear()
         self.last_index = -1
         self.last_closed = -1
+        self.previous = None
         self.halt_cycle = None
         self.resume_cycle = None
 
@@ -122,6 +124,18 @@ class Scoreboard:
             return False
         return cycle > self.halt_cycle + HALT_SLACK
 
+    def _waited(self, record):
+        """A trigger admitted before the halt behind a confirm or cancel that
+        tready held across the halt leaves right after that record."""
+        held = self.previous
+        if self.halt_cycle is None or held is None or held.kind == p.OFG_REC_TRIGGER:
+            return False
+        if self.resume_cycle is not None and held.ready_cycle > self.resume_cycle:
+            return False
+        return (held.valid_cycle <= self.halt_cycle + HALT_SLACK
+                and held.ready_cycle >= self.halt_cycle
+                and record.valid_cycle == held.ready_cycle + 1)
+
     # observed side -----------------------------------------------------------
     def record(self, record):
         if record.kind == p.OFG_REC_TRIGGER:
@@ -130,6 +144,7 @@ class Scoreboard:
             self._close(record)
         else:
             self.error(f"record of unknown kind: {record}")
+        self.previous = record
 
     def _trigger(self, record):
         message = self.messages.get(record.key)
@@ -156,9 +171,10 @@ class Scoreboard:
         if record.stamp in self.closed_frames:
             self.error(f"trigger after a confirm or cancel of its frame: {record}")
         self.last_index = max(self.last_index, message.order)
-        if self._halt_active(record.valid_cycle):
+        waited = self._waited(record)
+        if self._halt_active(record.valid_cycle) and not waited:
             self.error(f"trigger presented after eng_halt at cycle {self.halt_cycle}: {record}")
-        if self.halt_cycle is not None and self.resume_cycle is None:
+        if self.halt_cycle is not None and (self.resume_cycle is None or waited):
             self.triggers[record.key].halted = True
         self.handshakes.setdefault(("group", message.group), []).append(record.ready_cycle)
         self.handshakes.setdefault(("global", 64), []).append(record.ready_cycle)

@@ -6,8 +6,10 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
+from ofgmodel import params as p
 from ofgmodel.profiles import all_buy_profile
 from ofgmodel.regulator import TokenBucket
+from ofgmodel.trigger import Offer, TriggerUnit
 from ofgtb import Testbench
 from tbx_host import counter_delta, read_counters
 
@@ -194,4 +196,91 @@ async def test_global_and_group_tokens(dut):
     # spending group 0 leaves group 1 its own tokens
     await filled(tb, buckets, {GLOBAL: 8, 0: 3, 1: 3})
     await token_phase(tb, profile, buckets, seq, [0] * 4 + [1])
+    await tb.finish()
+
+
+# ============================================================================
+# Trigger behind a held confirm
+# ============================================================================
+HELD_KEY = KEY_BASE + 0x42
+HELD_GROUP = 7
+STAGE_COUNTERS = (16, 17, 18, 19, 20, 21, 22, 23)
+
+
+def filler():
+    """A long message of an unknown type, which puts the frame end far behind
+    the decisions of the messages ahead of it."""
+    body = bytearray(200)
+    body[0] = 0x7F
+    return bytes(body)
+
+
+def presented_kind(dut):
+    if not int(dut.m_axis_tvalid.value):
+        return None
+    return int(dut.m_axis_tdata.value) >> p.OFG_REC_KIND_LSB & 3
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def test_trigger_behind_held_confirm(dut):
+    """A buy decided while a confirm is presented with tready low is admitted,
+    waits, and leaves right after the confirm, ahead of the next confirm."""
+    tb = Testbench(dut, seed=36, strict=True)
+    await tb.start()
+    profile = all_buy_profile(3, seed=36)
+    await tb.load(0, profile)
+    await tb.reg_set(GLOBAL, 255, 255, 255)
+    await tb.reg_set(HELD_GROUP, 255, 255, 255)
+    await tb.inst_map(HELD_KEY, 30, HELD_GROUP)
+    await tb.commit(0)
+    await ClockCycles(dut.clk, 300)
+    before = await read_counters(tb, STAGE_COUNTERS)
+    first = len(tb.records)
+
+    # two triggers leave, then tready falls before their frame ends
+    tb.send(tb.datagram(0x7000, tb.bodies(profile, [HELD_KEY] * 2) + [filler()]))
+    await tb.wait_until(lambda: len(tb.board.triggers) == 2, 3000, "two triggers")
+    tb.sink.pause = True
+    await tb.wait_until(lambda: presented_kind(dut) == p.OFG_REC_CONFIRM, 3000, "held confirm")
+
+    # the buy is decided with the confirm still presented
+    tb.send(tb.datagram(0x7002, tb.bodies(profile, [HELD_KEY]) + [filler()]))
+    await tb.traffic_idle(100)
+    assert presented_kind(dut) == p.OFG_REC_CONFIRM and len(tb.records) == first + 2, \
+        "the confirm was not held through the decision"
+    tb.sink.pause = False
+    await tb.drain()
+
+    # reference model of the stage, stepped through the same phases
+    buckets = {index: TokenBucket() for index in (HELD_GROUP, GLOBAL)}
+    for bucket in buckets.values():
+        bucket.set(255, 255, 255)
+        bucket.tokens = 255
+    unit = TriggerUnit(buckets)
+    messages = [message for message in tb.board.order if message.candidate]
+    assert len(messages) == 3, f"{len(messages)} candidate messages"
+    frames = {result.frame: result.ok for result in tb.frame_results}
+    offers = [Offer(message.key, message.group, message.frame) for message in messages]
+    unit.step(offer=offers[0])
+    unit.step(offer=offers[1])
+    unit.run(4)
+    unit.step(tready=False, frame_end=(offers[0].frame, frames[offers[0].frame]))
+    unit.run(8, tready=False)
+    unit.step(tready=False, offer=offers[2])
+    unit.run(8, tready=False)
+    unit.step(tready=False, frame_end=(offers[2].frame, frames[offers[2].frame]))
+    unit.run(8, tready=False)
+    unit.run(20)
+
+    seen = [(record.kind, record.key) for record in tb.records[first:]]
+    expected = unit.records()
+    tb.log.info("stream %s, model %s", seen, expected)
+    assert seen == expected, f"records {seen}, model {expected}"
+    confirm, trigger = tb.records[first + 2], tb.records[first + 3]
+    assert trigger.valid_cycle == confirm.ready_cycle + 1, \
+        f"{trigger} not presented right after {confirm}"
+
+    delta = counter_delta(before, await read_counters(tb, STAGE_COUNTERS))
+    wanted = {index: unit.counts[index] for index in STAGE_COUNTERS}
+    assert delta == wanted, f"counters {delta}, model {wanted}"
     await tb.finish()
