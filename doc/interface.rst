@@ -105,9 +105,13 @@ edge is the first one received. The ready outputs that are registered
 and ``m_axi_rready`` rises at the second. A frame cut by reset is lost.
 
 ``ofg_ist`` clears its key map and slot state after reset by walking both
-memories for 4,096 cycles. Messages wait in the payload FIFO during the walk,
-and map commands wait in the command queue. Datagrams that arrive while the
-FIFO is full are dropped by admission and counted.
+memories for 4,096 cycles. The walk starts at the synchronized release, so
+with the release at rising edge R, ofg_ist takes its first map command or
+message key at edge R + 4,097. A map command rung during the walk therefore
+has its status word in the status FIFO from edge R + 4,100 (section 5.1).
+Messages wait in the payload FIFO during the walk, and map commands wait in
+the command queue. Datagrams that arrive while the FIFO is full are dropped by
+admission and counted.
 
 After reset both profile banks are empty and not clean, no bank is active, the
 epoch is 0, the instrument map is empty and every slot state is zero, every
@@ -187,6 +191,14 @@ messages follow back to back. Each message has a two-byte big-endian length
 prefix L and a body of L bytes. Message i of the datagram, counting from 0,
 has the sequence (header sequence + i) mod 2^32.
 
+Only the bytes of the sequence field below FEED.hdr_len are header bytes, and
+the field is taken from those alone. A field that runs past the header is
+therefore shortened to its bytes inside it, and a field that starts at or past
+FEED.hdr_len gives a header sequence of 0, as does a FEED.hdr_len of 0, in
+which case the first length prefix is payload byte 0. FEED accepts such
+layouts. A payload shorter than the feed header carries no message and counts
+only under counters 7 and 13.
+
 A length prefix of 0 ends the datagram's messages, and the rest of the payload
 is ignored. A message whose prefix is not complete at the end of the payload
 gets no context and no decision.
@@ -195,7 +207,9 @@ Every other message is checked before any of its features lands. The checks
 are applied in the order of the table below, and the first one that applies
 gives the outcome. The UDP payload here is the length given by the UDP header.
 A message refused by a check lands nothing, and its end carries a landing
-count of 0.
+count of 0. Its outcome is fixed by the check, so a message of unknown type
+whose frame is cut after its type byte has arrived carries UNKNOWN alone and
+is not counted as aborted.
 
 .. list-table::
    :header-rows: 1
@@ -454,7 +468,10 @@ that key are unmapped.
 
 Each of the 4,096 slots holds the fields in the table. ``inst_map`` writes the
 slot's group and enable, and with ``reset_state`` set it clears the other
-fields.
+fields. The map entry of a key holds only its slot, so keys mapped to one slot
+share its state, group and enable. An ``inst_map`` of any of them writes the
+group and enable of all, and each message sees the updates made by messages of
+the others.
 
 .. list-table::
    :header-rows: 1
@@ -482,10 +499,15 @@ fields.
      - Triggers allowed
 
 A message is mapped when its template has a key field and the key is in the
-map. A mapped message updates its slot when the last of its template's key,
-price and size fields has been extracted. A message aborted before that point
-makes no update, and a message aborted after it keeps its update. The update, with t the message's time stamp, price p and size
-s as 64-bit values and k the EWMA setting of the message's bank, is
+map. A message refused by a check of section 4.2 looks no key up, so it is not
+mapped and makes no update, also when its key bytes lie within its length. The
+enable bit gates triggers only (section 7.2), and a mapped message on a
+disabled slot updates the state like any other. A mapped message updates its
+slot when the last of its template's key, price and size fields has been
+extracted. A message aborted before that point makes no update, and a message
+aborted after it keeps its update. The update, with t the message's time
+stamp, price p and size s as 64-bit values and k the EWMA setting of the
+message's bank, is
 
 .. code-block:: text
 
@@ -766,7 +788,8 @@ its confirm or cancel gets a cancel, and nothing more is sent for it. A
 confirm that is queued but not yet presented on the stream when the halt acts
 is replaced by a cancel, while a confirm already presented completes its
 handshake unchanged. Tokens are not refunded. ``eng_resume`` reopens
-admission.
+admission. An ``eng_halt`` while the engine is halted and an ``eng_resume``
+while it runs have no effect.
 
 8. Registers
 ============
@@ -943,6 +966,11 @@ a read of it returns 0 and a write has no effect.
      - 0
      - Event counters, section 8.1
 
+A write to a register of access RO, or RO with pop, is answered OKAY and has
+no effect. A read of DOORBELL returns 0 with OKAY and pushes nothing, and only
+a read of STATUS removes a status word. Bits that the table does not name are
+reserved. They read 0, and writing them has no effect.
+
 8.1 Statistics
 --------------
 
@@ -963,7 +991,10 @@ event per live message in message order, and a message with several flags
 counts once under each flag. Counters 38 to 40
 count status words as they enter the status FIFO. A load that fails its checks
 (codes 0x10 to 0x1F) counts under 39, and every other status word with a
-result code other than OK counts under 40.
+result code other than OK counts under 40. Counter 13 counts an admitted
+datagram when the message framer takes its start, so counter 7 minus counter
+13 is the number of admitted datagrams that the framer has not yet started,
+and the two are equal once the traffic has drained.
 
 Counters 0 to 3, 43 and 44 count a frame once, at its ``/T/``. A frame is
 good (counter 43) when its preamble is correct and it passes the FCS,
@@ -1010,7 +1041,7 @@ preamble.
    * - 12
      - Zero length prefix
    * - 13
-     - Datagram framed
+     - Datagram framed (start taken by the message framer)
    * - 14
      - Cycle in which back-pressure holds a template entry that has arrived
    * - 15
@@ -1082,8 +1113,7 @@ Every other cause is sticky. It is set by its event, cleared by writing 1 to
 its bit, and an event in the same cycle as the clear wins. IRQ_STATUS bit 1
 and CREDIT bit 8 are one flag, and writing 1 to either clears it. ``irq`` is
 registered. It rises in the cycle after a cause with its IRQ_MASK bit set
-appears and falls in the cycle after the last such cause is gone. Bits 31:7
-of both registers are reserved and read 0.
+appears and falls in the cycle after the last such cause is gone.
 
 .. list-table::
    :header-rows: 1
@@ -1147,7 +1177,8 @@ its fields are given in the table.
      - Epoch of the message
    * - 23:12
      - slot
-     - Instrument slot of a mapped message, 0 otherwise
+     - Instrument slot of a mapped message, 0 otherwise. The unmapped bit
+       tells a mapped message on slot 0 from an unmapped one
    * - 11:10
      - decision
      - 0 none, 1 buy, 2 sell
@@ -1187,17 +1218,21 @@ record is written to, and LOG_RD_INDEX is the slot the host reads next. The
 records from LOG_RD_INDEX up to LOG_WR_INDEX (modulo LOG_SIZE) are in memory
 and may be read. The write index moves only when the write response of a burst
 arrives with OKAY, so every record before it has been written. The host frees
-slots by writing LOG_RD_INDEX, which must stay below LOG_SIZE. The phase bit
+slots by writing LOG_RD_INDEX. A write whose bits 23:0 are at or above
+LOG_SIZE returns SLVERR and leaves LOG_RD_INDEX unchanged. The phase bit
 lets the host find new records by polling memory instead of LOG_WR_INDEX.
 
 Logging is started by writing LOG_BASE_LO, LOG_BASE_HI and LOG_SIZE, then
-LOG_RD_INDEX, then LOG_CTRL.enable. Writing LOG_SIZE sets LOG_WR_INDEX to 0
-and the phase to 1. LOG_BASE and LOG_SIZE take a write only while LOG_CTRL.enable
-is 0 and LOG_STATUS.busy is 0, and a write at any other time is ignored with
-an OKAY response. LOG_STATUS.busy is 1 while records are queued or a burst
-waits for its response. A message released while LOG_CTRL.enable is 0 gets no
-record and is not counted as dropped. Clearing LOG_CTRL.enable stops new
-records, and the records already queued are still written.
+LOG_CTRL.enable. Writing LOG_SIZE sets LOG_WR_INDEX and LOG_RD_INDEX to 0
+and the phase to 1, so the new ring starts empty. It leaves the gap bit pending, so when records were
+dropped after the last one written, the first record of the new ring carries
+the gap bit. LOG_BASE and LOG_SIZE take a write only while LOG_CTRL.enable is
+0 and LOG_STATUS.busy is 0, and a write at any other time is ignored with an
+OKAY response. LOG_STATUS.busy is 1 while records are queued or a burst waits
+for its response. A message released while LOG_CTRL.enable is 0 gets no
+record, is not counted as dropped and sets no gap bit. Clearing
+LOG_CTRL.enable stops new records, and the records already queued are still
+written.
 
 **Ring full and drops.** A record claims its ring slot when it enters the
 record FIFO, which holds 128 records. A record released while logging is on is
@@ -1256,7 +1291,9 @@ answered with BAD_OPCODE.
 9.2 Descriptor
 --------------
 
-The descriptor fields are given in the table. Unused fields should be 0.
+The descriptor fields are given in the table. Every bit outside the fields
+of the command being rung is ignored, so the regulator index of ``reg_set`` is
+DESC1 bits 6:0 whatever bits 31:7 hold. Software should write such bits as 0.
 
 .. list-table::
    :header-rows: 1
@@ -1935,6 +1972,9 @@ The table gives the outcome wherever two requests can meet on one resource.
    * - Canary vectors against live messages for contexts and landing slots
      - Live messages go first. Vectors hold at most two of the eight
        contexts and land only in cycles that msg leaves free.
+   * - Decision of a message against its abort, in one cycle
+     - The abort wins. The decision is not taken, and the message gets
+       decision none with the ABORT flag.
    * - Two decisions in one cycle
      - One is offered for admission in that cycle and the other in a later
        one. Which one goes first is free.

@@ -289,6 +289,12 @@ module ofg_csr (
   wire             wr_log_ctrl = wr_fire & (wr_addr == OFG_REG_LOG_CTRL) & w_strb_q[0];
   wire             wr_log_size = wr_fire & (wr_addr == OFG_REG_LOG_SIZE) & log_idle;
 
+  // An index outside the ring would never meet the ring-full check of ofg_log,
+  // so such a write is refused and a new size empties the ring.
+  wire [IDX_W-1:0] rd_index_next = (log_rd_index_q & ~wr_mask[IDX_W-1:0]) | wr_set[IDX_W-1:0];
+  wire             wr_rd_index_bad = (wr_addr == OFG_REG_LOG_RD_INDEX) &
+                                     (rd_index_next >= log_size_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       log_enable_q     <= 1'b0;
@@ -318,8 +324,10 @@ module ofg_csr (
         log_size_q <= (log_size_q & ~wr_mask[IDX_W-1:0]) | wr_set[IDX_W-1:0];
       end
       log_size_write_q <= wr_log_size;
-      if (wr_fire & (wr_addr == OFG_REG_LOG_RD_INDEX)) begin
-        log_rd_index_q <= (log_rd_index_q & ~wr_mask[IDX_W-1:0]) | wr_set[IDX_W-1:0];
+      if (wr_log_size) begin
+        log_rd_index_q <= {IDX_W{1'b0}};
+      end else if (wr_fire & (wr_addr == OFG_REG_LOG_RD_INDEX) & !wr_rd_index_bad) begin
+        log_rd_index_q <= rd_index_next;
       end
     end
   end
@@ -357,7 +365,7 @@ module ofg_csr (
       end
       if (wr_fire) begin
         bvalid_q <= 1'b1;
-        bresp_q  <= (wr_mapped & !wr_feed_bad) ? RESP_OKAY : RESP_SLVERR;
+        bresp_q  <= (wr_mapped & !wr_feed_bad & !wr_rd_index_bad) ? RESP_OKAY : RESP_SLVERR;
       end else if (s_axil_bready) begin
         bvalid_q <= 1'b0;
       end

@@ -51,8 +51,10 @@ def split_datagram(payload, config, declared=None):
     declared = len(payload) if declared is None else declared
     if len(payload) < config.header_length:
         return None, []
-    start = config.seq_offset
-    header_seq = int.from_bytes(payload[start:start + config.seq_bytes], "big") & 0xFFFF_FFFF
+    # only the bytes of the field inside the header count
+    start = min(config.seq_offset, config.header_length)
+    end = min(config.seq_offset + config.seq_bytes, config.header_length)
+    header_seq = int.from_bytes(payload[start:end], "big") & 0xFFFF_FFFF
     messages = []
     position = config.header_length
     while position + 2 <= len(payload):
