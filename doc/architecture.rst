@@ -295,6 +295,17 @@ extra cycle, because the new EWMA is not ready in time to forward. Each derived
 select has its own quantizer memory. After reset ist walks both memories for
 4,096 cycles to clear them and is not ready during the walk.
 
+A message looks its key up only in its key pass, and a later price or size
+pass reads the slot state at the slot kept in its record. An ``inst_map`` is
+therefore not issued while a record that has found the edit's slot still owes
+a derived beat or an update and its message has not ended. A key pass in the
+compare stage has no slot in its record yet, so such a pass that leaves work
+for later holds an ``inst_map`` for that one cycle whatever its slot. Every
+pass issued ahead of the edit reaches the slot state before the edit's
+read-modify-write, so the message sees the slot wholly before the edit. The
+hold compares registered slots only and stays off the map compare path.
+``inst_unmap`` writes no slot state and is never held.
+
 A key starts a pass, and so does a price or size that arrives after its
 message's key pass has issued. The derived features of a message travel in
 the one pass that has all their sources and land as one beat, in which lane i
@@ -367,10 +378,12 @@ An ``inst_map`` with a move therefore gives its status 11 cycles after the
 command handshake, against 3 without one. Each cycle in which a lookup or a
 waiting pass holds the map read delays a pending probe by one cycle, and each
 cycle in which a message pass issues or a key is offered delays the second
-pass by one. At the line rate of 32-byte messages (4.25 cycles each) a
-message holds the map read for at most three cycles (its key read, a second
-read when its key is queued behind another message's price or size pass, and
-one wait) and the issue slot for at most four (three passes and one wait).
+pass by one. The second pass is also held like any ``inst_map`` while a
+message on the new key's slot owes a pass. At the line rate of 32-byte
+messages (4.25 cycles each) a message holds the map read for at most three
+cycles (its key read, a second read when its key is queued behind another
+message's price or size pass, and one wait) and the issue slot for at most
+four (three passes and one wait).
 In steady state four messages, 17 cycles, therefore leave at least five
 cycles for probes and one for the second pass, and a move that starts with
 the request queue empty ends within 40 cycles of E.

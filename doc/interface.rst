@@ -374,6 +374,17 @@ the key into the bucket with fewer valid entries, way 0 on a tie, at the
 lowest free entry. ``inst_unmap`` removes a key and fails with NOT_MAPPED when
 it is absent.
 
+A message looks its key up once, and a price or size that arrives later uses
+the slot found then. An ``inst_map`` therefore enters the map lookup only once
+every message that has found the edit's slot has made its derived beat and
+its update, or has ended without them. Such a message sees the slot state,
+group and enable from before the edit, and the edit's write follows the
+message's update. Each such message holds the edit until its last price or
+size field has arrived, so a stream of them on one slot can hold it longer.
+An ``inst_unmap`` writes no slot state and does not wait. A message whose key
+was looked up before the unmap stays mapped to the slot it found and makes
+its update there, even when its price or size arrives after the unmap.
+
 When both buckets of a new key K are full, ``inst_map`` moves one resident to
 make room. The eight residents are taken in a fixed order: entries 0 to 3 of
 K's way-0 bucket, then entries 0 to 3 of its way-1 bucket. A resident R in way
@@ -423,7 +434,8 @@ that pass sees the state before the edit.
 The reads are made two at a time, one from each way, in four cycles in which
 no message key is looked up and no message pass waits for the slot state. The
 second write is made by a pass of its own, which starts in a cycle in which no
-message pass starts and no key is offered, as the pass of any map edit does.
+message pass starts and no key is offered, and waits for the messages on K's
+slot as the pass of any ``inst_map`` does.
 With no messages, a move adds eight cycles to the edit, so the status of an
 ``inst_map`` with a move comes 11 cycles after ofg_ist takes the command (3
 without a move), and a MAP_FULL after the reads comes after 9. Every cycle
@@ -1904,7 +1916,8 @@ The table gives the outcome wherever two requests can meet on one resource.
    * - Map edit and message on one key or slot
      - Applied in the order they enter the map lookup. The message sees the
        map and slot state either wholly before or wholly after the edit, and
-       which one is free.
+       which one is free. An ``inst_map`` enters the lookup after the last
+       state pass of every message that has found its slot (section 5.1).
    * - Commit against messages in flight
      - Messages that started before the switch finish on the old bank. The
        old bank drains and cannot be loaded until its last message retires.

@@ -139,6 +139,23 @@ The key map tests are listed in the table.
        queued behind the move, with lookups of the moving key throughout
      - Every status against the model in queue order, every message, and the
        map afterwards
+   * - ``ist.test_ist::test_edit_between_key_and_price``
+     - A remap with ``reset_state`` between a message's key and its price ten
+       cycles later, all six derived selects
+     - That message from the state before the edit, the next one on the key
+       from the cleared slot
+   * - ``ist.test_ist::test_edit_around_key_with_late_price``
+     - A reset edit of the key, and of a second key onto its slot, taken
+       from one cycle before to three after the key of a message whose price
+       comes ten cycles later
+     - Every derived value and map result of that message and of the next
+       one on the key, in map-lookup order
+   * - ``top.test_ist_edits::test_reset_between_key_and_late_price``
+     - ``inst_map`` with ``reset_state`` rung halfway between the key and the
+       price of a 1,216-byte message
+     - The records of that message and of the next one on the key, whose
+       trees pin every derived value, fit the model only with the edit
+       between the two
    * - ``top.test_ist_move::test_full_set_under_traffic``
      - 4,096 random keys with two moves mapped through the host port while
        datagrams run on keys already mapped, the moving residents among them

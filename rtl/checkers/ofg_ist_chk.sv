@@ -37,7 +37,15 @@ module ofg_ist_chk (
     input logic        s1_effective,
     input logic        s1_edit_q,
     input logic        s1_lookup_q,
+    input logic        s1_is_key_q,
+    input logic        s1_beat_q,
+    input logic        s1_update_q,
+    input logic [ 2:0] s1_ctx_q,
+    input logic        s1_mapped,
+    input logic [11:0] s1_slot,
     input logic [31:0] s1_key_q,
+    input logic        edit_state,
+    input logic [11:0] edit_slot_q,
     input logic        issue_edit,
     input logic        s2_valid_q,
     input logic        s2_wasted_q,
@@ -302,6 +310,52 @@ module ofg_ist_chk (
   a_msg_key_held :
   assert property (@(posedge clk) disable iff (off)
       (msg_ist_key_valid && !ist_msg_ready) |=> msg_ist_key_valid);
+
+  // ==========================================================================
+  // Map edits against messages in flight
+  // ==========================================================================
+  // A message sees its slot wholly before or wholly after an edit, so no
+  // beat or update pass of a message may follow an edit that wrote the
+  // state of the slot its key pass found.
+  logic [7:0] found_q;
+  logic [11:0] found_slot_q[8];
+  logic [7:0] overtaken_q;
+
+  wire key_found = s1_effective && !s1_edit_q && s1_is_key_q && s1_mapped;
+  wire state_edit = s1_effective && s1_edit_q && edit_state;
+  wire later_pass = s1_effective && !s1_edit_q && !s1_is_key_q && s1_mapped &&
+      (s1_beat_q || s1_update_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      found_q     <= 8'd0;
+      overtaken_q <= 8'd0;
+    end else begin
+      if (state_edit) begin
+        for (int c = 0; c < 8; c++) begin
+          if (found_q[c] && (found_slot_q[c] == edit_slot_q)) begin
+            overtaken_q[c] <= 1'b1;
+          end
+        end
+      end
+      if (key_found) begin
+        found_q[s1_ctx_q] <= 1'b1;
+      end
+      if (start_take) begin
+        found_q[msg_ist_start_ctx]     <= 1'b0;
+        overtaken_q[msg_ist_start_ctx] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (key_found) begin
+      found_slot_q[s1_ctx_q] <= s1_slot;
+    end
+  end
+
+  a_edit_after_message :
+  assert property (@(posedge clk) disable iff (off) later_pass |-> !overtaken_q[s1_ctx_q]);
 
   // ==========================================================================
   // Profile writes

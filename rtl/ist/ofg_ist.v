@@ -275,6 +275,8 @@ module ofg_ist (
   wire head_lookup;
   wire head_beat;
   wire head_update;
+  wire head_more;
+  wire slot_busy;
   wire s1_record_mapped;
   wire [OFG_SLOT_W-1:0] s1_record_slot;
   wire s1_bank;
@@ -292,15 +294,22 @@ module ofg_ist (
   // Map-read stage
   // ==========================================================================
   reg s1_valid_q;
+  reg s1_more_q;
   reg s2_valid_q;
   reg s2_wasted_q;
 
   wire s1_effective = s1_valid_q && !s2_wasted_q;
 
+  // An inst_map waits while a message that looked up its slot still owes a
+  // beat or an update, so the message sees the slot wholly before the edit.
+  // A key pass in the compare stage has no slot in its record yet, so any
+  // such pass that leaves later work holds the edit for that cycle.
+  wire edit_hold = edit_map && (slot_busy || (s1_valid_q && s1_more_q));
+
   wire issue_ok = alive_q && !walking_q && !s2_wasted_q;
   wire issue_req = has_req && issue_ok;
   wire key_offer = msg_ist_key_valid && ready_q;
-  wire issue_edit = !has_req && !key_offer && edit_pending_q && issue_ok;
+  wire issue_edit = !has_req && !key_offer && edit_pending_q && !edit_hold && issue_ok;
 
   // The map is read in every cycle that a lookup or edit could issue, and
   // its key is chosen without the request decode, because the read address
@@ -345,6 +354,7 @@ module ofg_ist (
 
   always @(posedge clk) begin
     if (issue_req || issue_edit) begin
+      s1_more_q   <= issue_req && head_more;
       s1_edit_q   <= issue_edit;
       s1_is_key_q <= issue_req && head_is_key;
       s1_lookup_q <= issue_req && head_lookup;
@@ -749,6 +759,7 @@ module ofg_ist (
       .head_lookup            (head_lookup),
       .head_beat              (head_beat),
       .head_update            (head_update),
+      .head_more              (head_more),
       .issue_req              (issue_req),
       .s1_ctx                 (s1_ctx_q),
       .s1_mapped              (s1_record_mapped),
@@ -774,6 +785,8 @@ module ofg_ist (
       .land_ctx               (land_ctx),
       .queued                 (queued),
       .present                (present),
+      .edit_slot              (edit_slot_q),
+      .slot_busy              (slot_busy),
       .ist_fsb_done_valid     (ist_fsb_done_valid),
       .ist_fsb_done_ctx       (ist_fsb_done_ctx),
       .ist_fsb_done_count     (ist_fsb_done_count),

@@ -39,6 +39,7 @@ module ofg_ist_record (
     head_lookup,
     head_beat,
     head_update,
+    head_more,
     issue_req,
     s1_ctx,
     s1_mapped,
@@ -64,6 +65,8 @@ module ofg_ist_record (
     land_ctx,
     queued,
     present,
+    edit_slot,
+    slot_busy,
     ist_fsb_done_valid,
     ist_fsb_done_ctx,
     ist_fsb_done_count,
@@ -126,6 +129,7 @@ module ofg_ist_record (
   output wire head_lookup;
   output wire head_beat;
   output wire head_update;
+  output wire head_more;
   input wire issue_req;
 
   // compare stage
@@ -161,6 +165,10 @@ module ofg_ist_record (
   // contexts with work in flight
   output reg [OFG_CTX-1:0] queued;
   input wire [OFG_CTX-1:0] present;
+
+  // slot of the pending map edit
+  input wire [OFG_SLOT_W-1:0] edit_slot;
+  output wire slot_busy;
 
   // map result to fsb
   output reg ist_fsb_done_valid;
@@ -265,6 +273,10 @@ module ofg_ist_record (
                      (!price_wait_q[head_ctx] || price_now);
   assign head_update = keyed_q[head_ctx] && key_now && !updated_q[head_ctx] && price_ready && size_ready;
   assign head_lookup = head_is_key && keyed_q[head_ctx];
+
+  // a key pass that leaves a beat or an update to a later pass
+  assign head_more = head_lookup && (!head_update || (dmask_q[head_ctx] != {OFG_DERIVED{1'b0}} &&
+                                                      !head_beat));
 
   // ==========================================================================
   // Request queue
@@ -485,6 +497,26 @@ module ofg_ist_record (
       hold_q <= present | arriving;
     end
   end
+
+  // ==========================================================================
+  // Slot of the pending edit
+  // ==========================================================================
+  // A message that has looked up its slot and still owes a beat or an update
+  // holds back an inst_map of that slot. Its later pass would otherwise read
+  // the state the edit wrote, so the message would see part of the edit.
+  // A key pass still in the compare stage is covered in ofg_ist.
+  reg [OFG_CTX-1:0] owes;
+  integer oc;
+
+  always @(*) begin
+    for (oc = 0; oc < OFG_CTX; oc = oc + 1) begin
+      owes[oc] = key_issued_q[oc] && mapped_q[oc] && (slot_q[oc] == edit_slot) &&
+                 (!ended_q[oc] || queued[oc]) &&
+                 (!updated_q[oc] || ((dmask_q[oc] != {OFG_DERIVED{1'b0}}) && !beat_sent_q[oc]));
+    end
+  end
+
+  assign slot_busy = owes != {OFG_CTX{1'b0}};
 
   // ==========================================================================
   // Done

@@ -1197,3 +1197,143 @@ async def test_move_lowest_free_entry(dut):
     edit, = await run_edits(bench, expect, [MapCommand(OP_MAP, probe, slot=3203)])
     assert (edit.code, edit.detail) == (ST_OK, 0)
     await check_keys(bench, expect, [resident, target, later, third, probe])
+
+
+@cocotb.test()
+async def test_edit_between_key_and_price(dut):
+    """An edit taken between a message's key and its late price follows the whole message."""
+    bench, expect = await setup(dut, 110)
+    key = 0x0D15EA5E
+    await bench.edit(OP_MAP, key, slot=321, group=5, enable=1, reset_state=1)
+    expect.map.map(key, 321, 5, 1, 1)
+    await bench.run_messages([Message(bench.rng, key)], expect)
+
+    # The key is looked up at once and the price selects wait for a price ten
+    # cycles later. The remap with reset_state enters the map lookup between
+    # the two, so the message is ahead of the edit.
+    late = fixed_fields(Message(bench.rng, key), [("key", 0), ("price", 0), ("size", 0)])
+    late.dmask = 63
+    cycles = [{"start": late}, {"key": late}] + [{} for _ in range(10)]
+    cycles += [{"price": late, "size": late}, {"end": late}]
+    late.expected = expect.message(late)
+    expect.map.map(key, 321, 6, 0, 1)
+    count = len(bench.statuses)
+    command = cocotb.start_soon(after(3, bench.command(OP_MAP, key, slot=321, group=6, enable=0,
+                                                      reset_state=1)))
+    await bench.drive(cycles)
+    await command
+    await bench.settle([late])
+    for _ in range(STATUS_WAIT):
+        if len(bench.statuses) > count:
+            break
+        await RisingEdge(dut.clk)
+    assert len(bench.statuses) > count and (bench.statuses[count] >> 8) & 255 == ST_OK
+    assert late.accepted["key"] < bench.command_edges[-1] < late.accepted["price"]
+
+    # the edit's reset follows the message, so the next message sees a clear slot
+    after_edit = fixed_fields(Message(bench.rng, key), [("key", 0), ("price", 0), ("size", 0)])
+    after_edit.dmask = 63
+    after_edit.expected = expect.message(after_edit)
+    await bench.run_cycles(bench.schedule([after_edit]), [], expect)
+    await bench.settle([after_edit])
+
+    errors = []
+    for name, msg in (("message ahead of the edit", late), ("message after the edit", after_edit)):
+        values, done = msg.expected
+        error = mismatch(msg, values, done)
+        if error is not None:
+            selects = {msg.dfeat[s]: s for s in range(6) if (msg.dmask >> s) & 1}
+            got = dict(msg.lands)
+            wrong = ["select %d got %d expected %d" % (selects[f], got.get(f, 0), v)
+                     for f, v in sorted(values.items()) if got.get(f) != v]
+            errors.append("%s: %s (%s)" % (name, error, ", ".join(wrong)))
+    assert not errors, "; ".join(errors)
+
+
+def telling_features(bench, msg, before, after):
+    """A feature per select whose quantized value differs between two slot states."""
+    taken = []
+    for select in range(6):
+        price = msg.price if msg.has_price else 0
+        pick = None
+        for feature in range(64):
+            if feature in taken:
+                continue
+            offset, shift = bench.quant[msg.bank][feature]
+            values = [quantize(derived_raw(state, select, price, msg.time), offset, shift)
+                      for state in (before, after)]
+            if values[0] != values[1]:
+                pick = feature
+                break
+        if pick is None:
+            pick = next(feature for feature in range(64) if feature not in taken)
+        taken.append(pick)
+    return taken
+
+
+@cocotb.test()
+async def test_edit_around_key_with_late_price(dut):
+    """A reset edit of the key or of its slot, rung from one cycle before to three after a key
+    whose price comes late."""
+    bench, expect = await setup(dut, 111)
+    key = 0x05EE_D1E5
+    other = 0x0A11_0C8E
+    slot = 1234
+    for edit_key in (key, other):
+        for offset in (-1, 0, 1, 2, 3):
+            await edit_around_key(bench, expect, key, edit_key, slot, offset)
+
+
+async def edit_around_key(bench, expect, key, edit_key, slot, offset):
+    dut = bench.dut
+    group = 8 + offset
+
+    # state built by earlier messages
+    if expect.map.lookup(edit_key) is not None and edit_key != key:
+        await bench.edit(OP_UNMAP, edit_key)
+        expect.map.unmap(edit_key)
+    await bench.edit(OP_MAP, key, slot=slot, group=7, enable=1, reset_state=1)
+    expect.map.map(key, slot, 7, 1, 1)
+    await bench.run_messages([Message(bench.rng, key) for _ in range(2)], expect)
+
+    # offset is the number of cycles from the command handshake to the key;
+    # the key wins the map-read stage up to 1
+    late = fixed_fields(Message(bench.rng, key), [("key", 0), ("price", 0), ("size", 0)])
+    late.dmask = 63
+    cleared = copy.deepcopy(expect.map.slots[slot])
+    cleared.clear()
+    late.dfeat = telling_features(bench, late, expect.map.slots[slot], cleared)
+    cycles = [{"start": late}, {"key": late}] + [{} for _ in range(10)]
+    cycles += [{"price": late, "size": late}, {"end": late}]
+    edit_first = offset >= 2
+    if edit_first:
+        expect.map.map(edit_key, slot, group, 0, 1)
+    late.expected = expect.message(late)
+    if not edit_first:
+        expect.map.map(edit_key, slot, group, 0, 1)
+
+    count = len(bench.statuses)
+    command = cocotb.start_soon(after(max(0, 1 - offset), bench.command(
+        OP_MAP, edit_key, slot=slot, group=group, enable=0, reset_state=1)))
+    for _ in range(max(0, offset - 1)):
+        await FallingEdge(dut.clk)
+    await bench.drive(cycles)
+    await command
+    await bench.settle([late])
+    for _ in range(STATUS_WAIT):
+        if len(bench.statuses) > count:
+            break
+        await RisingEdge(dut.clk)
+    assert len(bench.statuses) > count and (bench.statuses[count] >> 8) & 255 == ST_OK
+    lead = late.accepted["key"] - bench.command_edges[-1]
+    assert lead == offset, "key %d edges after the command, wanted %d" % (lead, offset)
+
+    following = fixed_fields(Message(bench.rng, key), [("key", 0), ("price", 0), ("size", 0)])
+    following.dmask = 63
+    following.expected = expect.message(following)
+    await bench.run_cycles(bench.schedule([following]), [], expect)
+    await bench.settle([following])
+    for name, msg in (("message with the late price", late), ("next message", following)):
+        error = mismatch(msg, *msg.expected)
+        assert error is None, "edit of key 0x%08x at offset %d, %s: %s" % (
+            edit_key, offset, name, error)
