@@ -176,18 +176,45 @@ module ofg_mdl (
   // Message start
   // ==========================================================================
   // The switch is decided on the sequence of the starting message, so the
-  // answer to msg already carries the new bank and epoch.
-  // serial arithmetic, only the sign of the distance matters
+  // answer to msg already carries the new bank and epoch. The path from
+  // msg_mdl_seq to mdl_msg_epoch crosses both port budgets, so the borrow
+  // tree, the switch and the epoch flips are kept nets, and the switch only
+  // selects the epoch bits that the increment flips. The mapper sees no port
+  // budget and would otherwise chain the borrow and put the carry of the
+  // increment behind the switch.
+  genvar level;
+  genvar node;
+
+  // borrow tree, leaves at [31:0] and root at [62]
+  (* keep *) wire [62:0] seq_borrow;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] seq_distance = msg_mdl_seq - armed_target_q;
+  (* keep *) wire [62:0] seq_equal;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire        switch_now = msg_mdl_start && armed_q && (armed_next_q || !seq_distance[31]);
-  wire        start_bank = switch_now ? armed_bank_q : active_bank_q;
-  wire        start_valid = switch_now || active_valid_q;
+
+  assign seq_borrow[31:0] = {1'b0, ~msg_mdl_seq[30:0] & armed_target_q[30:0]};
+  assign seq_equal[31:0]  = {1'b1, ~(msg_mdl_seq[30:0] ^ armed_target_q[30:0])};
+
+  generate
+    for (level = 1; level < 6; level = level + 1) begin : g_borrow
+      for (node = 0; node < (32 >> level); node = node + 1) begin : g_node
+        localparam integer AT = 64 - (64 >> level) + node;
+        localparam integer LOW = 64 - (128 >> level) + 2 * node;
+        assign seq_borrow[AT] = seq_borrow[LOW+1] | (seq_equal[LOW+1] & seq_borrow[LOW]);
+        assign seq_equal[AT]  = seq_equal[LOW+1] & seq_equal[LOW];
+      end
+    end
+  endgenerate
+
+  // serial arithmetic, only the sign of the distance matters
+  (* keep *) wire        seq_reached = ~(msg_mdl_seq[31] ^ armed_target_q[31] ^ seq_borrow[62]);
+  (* keep *) wire        switch_now = msg_mdl_start && armed_q && (armed_next_q || seq_reached);
+  (* keep *) wire [15:0] epoch_flips = epoch_q ^ (epoch_q + 16'd1);
+  wire                   start_bank = switch_now ? armed_bank_q : active_bank_q;
+  wire                   start_valid = switch_now || active_valid_q;
 
   assign mdl_msg_bank       = start_bank;
   assign mdl_msg_bank_valid = start_valid;
-  assign mdl_msg_epoch      = switch_now ? epoch_q + 16'd1 : epoch_q;
+  assign mdl_msg_epoch      = epoch_q ^ (epoch_flips & {16{switch_now}});
 
   // ==========================================================================
   // Status FIFO
