@@ -76,19 +76,7 @@ module ofg_ist_move (
   // ==========================================================================
   // Hashes
   // ==========================================================================
-  function [OFG_MAP_BUCKET_W-1:0] hash0;
-    input [OFG_KEY_W-1:0] key;
-    begin
-      hash0 = key[9:0] ^ key[19:10] ^ key[29:20] ^ {8'b0, key[31:30]};
-    end
-  endfunction
-
-  function [OFG_MAP_BUCKET_W-1:0] hash1;
-    input [OFG_KEY_W-1:0] key;
-    begin
-      hash1 = key[14:5] ^ key[24:15] ^ {key[4:0], key[31:27]} ^ {8'b0, key[26:25]};
-    end
-  endfunction
+  `include "ofg_map_hash.vh"
 
   // lowest free entry of a bucket word, and whether there is one
   function [2:0] free_entry;
