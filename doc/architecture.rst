@@ -42,24 +42,32 @@ a 1R1W read of the word being written returns the old word.
 --------------------
 
 The XGMII word is registered and decoded for ``/S/`` in lane 0 or 4, the
-preamble, ``/T/`` and error characters. Every header field after the
-destination MAC address starts at an offset of 2 modulo 4 for both start lanes,
-so the header checks work on 32-bit halves of each word with no byte shifter.
-The IPv4 checksum is kept in carry-save form modulo 2^16 - 1, so its final check
-is an equality. The CRC data term is registered one stage ahead of the 32-bit
-state loop, and a short last word is zero padded and compared with the residue
-advanced by the padding.
+preamble, the frame end and error characters. A frame ends in the first lane
+that holds a control character other than ``/E/``, which is ``/T/`` for a good
+frame. The error check looks only for ``/T/``, so a frame that ends on any
+other character also counts as an error. A ``/S/`` inside a frame ends it in
+its own lane or earlier, and the next frame starts in the same word, as after a
+``/T/``. Every header field after the destination MAC address starts at an
+offset of 2 modulo 4 for both start lanes, so the header checks work on 32-bit
+halves of each word with no byte shifter. The IPv4 checksum is kept in
+carry-save form modulo 2^16 - 1, so its final check is an equality. The CRC
+data term is registered one stage ahead of the 32-bit state loop, and a short
+last word is zero padded and compared with the residue advanced by the padding.
 
 The admission decision is taken in the word that completes the 32-bit half
 holding the UDP length and checksum, which is the word with the last byte of
-the UDP header. A datagram is admitted when the FIFO occupancy plus its items
-(a start item, one data item per 8 payload bytes and an end item) is at most
-512. The FIFO is 512 words of 80 bits behind a two-entry output register
-stage. An empty FIFO passes an arriving item straight to msg in the cycle it
-is formed. An item goes into the output registers when the RAM part is empty,
-so a non-empty FIFO adds no cycle beyond the items already waiting. The RAM
-read is issued while fewer than two items are in the registers or in flight,
-which keeps one item per cycle flowing out of a backlog.
+the UDP header. A frame that ends in that word is still decided when its UDP
+length field is complete, and its datagram then gives a start item, the payload
+bytes that arrived and an end item. One count is given per datagram, with the
+VLAN check ahead of the IPv4 header and UDP length checks, and these ahead of
+the destination checks. A datagram is admitted when the FIFO occupancy plus its
+items (a start item, one data item per 8 payload bytes and an end item) is at
+most 512. The FIFO is 512 words of 80 bits behind a two-entry output register
+stage. An empty FIFO passes an arriving item straight to msg in the cycle it is
+formed. An item goes into the output registers when the RAM part is empty, so a
+non-empty FIFO adds no cycle beyond the items already waiting. The RAM read is
+issued while fewer than two items are in the registers or in flight, which
+keeps one item per cycle flowing out of a backlog.
 
 The ports of ``ofg_rx`` are listed in the table below. The ``cfg_*`` inputs
 come straight from the registers.
@@ -156,7 +164,7 @@ come straight from the registers.
      - out
      - 1
      - Frame in progress, from the ``/S/`` word in the input register up to
-       ``/T/``, for mdl
+       the frame end, for mdl
    * - ``rx_csr_event``
      - out
      - 10

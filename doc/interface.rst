@@ -127,8 +127,10 @@ queue and FIFO is empty. Registers take the reset values of section 8.
 A frame starts with ``/S/`` (0xFB) in lane 0 or lane 4, followed by six
 preamble bytes 0x55 and the SFD 0xD5, and ends with ``/T/`` (0xFD) in any lane.
 A frame with a bad preamble is not received and gets no datagram checks. It
-counts under counters 0 and 4 (section 8.1). The table lists the checks applied to
-every frame.
+counts under counters 0 and 4 (section 8.1). The table lists the checks
+applied to every frame. The datagram checks (VLAN, IPv4 header, UDP length
+and destination) are applied in the order of the table, and the first one
+that fails decides the datagram's one count.
 
 .. list-table::
    :header-rows: 1
@@ -140,7 +142,7 @@ every frame.
      - CRC-32 of IEEE 802.3
      - Frame bad
    * - Control characters
-     - ``/E/`` or any other control character inside the frame
+     - No ``/E/`` inside the frame, and the frame ends with ``/T/``
      - Frame bad
    * - Length
      - 64 to 1518 bytes with FCS, 1522 with one 802.1Q tag
@@ -154,13 +156,13 @@ every frame.
        header checksum, total length at least IHL × 4 + 8, MF 0 and fragment
        offset 0, protocol 17
      - Datagram dropped, HEADER count
+   * - UDP length
+     - Equal to the IP total length minus the IP header length
+     - Datagram dropped, HEADER count
    * - Destination
      - Destination address equal to an enabled GROUP register, UDP
        destination port equal to UDP_PORT
      - Datagram dropped, FILTER count
-   * - UDP length
-     - Equal to the IP total length minus the IP header length
-     - Datagram dropped, HEADER count
    * - Truncation
      - Frame holds at least the IP total length
      - Frame bad
@@ -175,11 +177,21 @@ fails. Its messages are still evaluated, and every trigger of the frame is
 cancelled (section 7.4). State updates of its messages are not undone.
 
 A frame that ends before its IP total length (a cut or runt frame) fails the
-truncation check. Every byte that arrived before its ``/T/`` is UDP payload,
-up to the IP total length, and this includes the four bytes that a complete
-frame carries as its FCS. The payload is forwarded as it arrives, so those
-bytes have been passed on before ``/T/`` shows where the frame ends. The
-messages of a cut frame follow section 4.2.
+truncation check. Every byte that arrived before the frame's end is UDP
+payload, up to the IP total length, and this includes the four bytes that a
+complete frame carries as its FCS. The payload is forwarded as it arrives, so
+those bytes have been passed on before the end shows where the frame stops.
+The messages of a cut frame follow section 4.2.
+
+A frame also ends at the first control character other than ``/E/``, in any
+lane, that comes before its ``/T/``. A 10GBASE-R receiver ends a frame this
+way after a bad block, with ``/E/`` followed by ``/I/``. Such a frame fails the
+control-character check, holds only the bytes before that character, and is
+counted at that character like a frame that ends with ``/T/``. An ``/E/``
+never ends a frame and takes the place of one frame byte of value 0xFE. A
+``/S/`` in lane 0 or lane 4 inside a frame ends the frame in the same way and
+starts the next frame in the same word, and that frame is received like any
+other.
 
 4.2 Feed header and messages
 ----------------------------
@@ -307,9 +319,10 @@ to 8j + 7.
        payload for the last item
      - t + 1
    * - End
-     - Word holding ``/T/``
-     - t + 4, or t + 5 when the frame started in lane 4 and ``/T/`` is in
-       lane 5, 6 or 7
+     - Word holding ``/T/``, or the character that ends the frame
+       (section 4.1)
+     - t + 4, or t + 5 when the frame started in lane 4 and ends in lane 5,
+       6 or 7
 
 The last data item of a datagram therefore waits for the word in which its
 8-byte window closes, even when its last payload byte came a word earlier. A
@@ -1008,18 +1021,26 @@ datagram when the message framer takes its start, so counter 7 minus counter
 13 is the number of admitted datagrams that the framer has not yet started,
 and the two are equal once the traffic has drained.
 
-Counters 0 to 3, 43 and 44 count a frame once, at its ``/T/``. A frame is
-good (counter 43) when its preamble is correct and it passes the FCS,
-control-character, length and truncation checks of section 4.1. The
-truncation check applies only to a datagram that passed the IPv4 header, UDP
-and destination checks, because its IP total length is trusted only then.
-Such a frame that ends before its IP total length counts under 44, whether or
-not it was admitted. A bad frame counts once under every reason that applies
-(1, 2, 3 and 44). A frame with a bad preamble counts under 0 and 4 only. A
-frame that ends before the last byte of its UDP length field gets no datagram
-checks and counts under 4, besides any frame check it fails. Counter 0
-therefore equals counter 43 plus the bad frames plus the frames with a bad
-preamble.
+Counters 0 to 3, 43 and 44 count a frame once, at its end, which is its
+``/T/`` or the control character that ends it (section 4.1). A frame is good
+(counter 43) when its preamble is correct and it passes the FCS,
+control-character, length and truncation checks of section 4.1. A frame that
+ends without ``/T/`` counts under 2. The truncation check applies only to a
+datagram that passed the IPv4 header, UDP and destination checks, because its
+IP total length is trusted only then. Such a frame that ends before its IP
+total length counts under 44, whether or not it was admitted. A bad frame
+counts once under every reason that applies (1, 2, 3 and 44). A frame with a
+bad preamble counts under 0 and 4 only. Counter 0 therefore equals counter 43
+plus the bad frames plus the frames with a bad preamble.
+
+A frame that ends before the last byte of its UDP length field gets no
+datagram checks and counts under 4, besides any frame check it fails. Every
+byte before the frame's end counts here, the bytes a complete frame would
+carry as FCS included. The datagram checks therefore need at least
+40 + 4 × (IHL − 5) bytes untagged and 4 bytes more tagged, which is 40 and 44
+bytes with an IHL of 5 and 80 and 84 bytes with an IHL of 15. An IHL below 5
+places the field as an IHL of 5 does. A frame with a correct preamble counts
+exactly once under 4, 5, 6 or 7.
 
 .. list-table::
    :header-rows: 1

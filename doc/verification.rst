@@ -36,9 +36,10 @@ The suites are given in the table. ``make test`` runs all of them.
        and swap-safety measurements
    * - ``rx``, ``cmp``, ``acc``, ``ist``, ``trg``
      - One unit each
-     - Item timing of the payload FIFO under framer stalls, queue limits,
-       bound arithmetic, key map capacity, back-to-back trigger admission
-       and triggers waiting behind a held confirm
+     - Item timing of the payload FIFO under framer stalls, frame ends and
+       the order of the datagram checks, queue limits, bound arithmetic, key
+       map capacity, back-to-back trigger admission and triggers waiting
+       behind a held confirm
    * - ``model``, ``sw``
      - Python
      - Reference model against onnxruntime, register header

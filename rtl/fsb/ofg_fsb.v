@@ -355,8 +355,8 @@ module ofg_fsb (
   // ==========================================================================
   // Profile writes
   // ==========================================================================
-  // The bus is registered before any use. fsb takes the type, template,
-  // directory and node beats and writes the directory. The loader holds a
+  // The bus is registered before any use, and only directory beats are
+  // written here. The loader holds a
   // beat until every unit of its table is ready, so the same beat can be
   // copied in several cycles. The key of the last beat copied is kept until
   // the bus shows no beat, and a copy with that key is not written again.

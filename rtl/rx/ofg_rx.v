@@ -35,6 +35,7 @@ module ofg_rx (
 
   localparam [7:0] XG_START = 8'hFB;
   localparam [7:0] XG_TERM = 8'hFD;
+  localparam [7:0] XG_ERROR = 8'hFE;
   localparam [7:0] XG_PREAMBLE = 8'h55;
   localparam [7:0] XG_SFD = 8'hD5;
   localparam integer ITEM_W = 2 + 64 + 4 + 1 + OFG_FRAME_W + 1;
@@ -78,14 +79,20 @@ module ofg_rx (
   reg  [47:0] tod_start_q;
 
   wire [ 7:0] lane_term;
+  wire [ 7:0] lane_stop;
   genvar gl;
   generate
     for (gl = 0; gl < 8; gl = gl + 1) begin : g_lane
       assign lane_term[gl] = rxc_q[gl] & (rxd_q[8*gl+:8] == XG_TERM);
+      assign lane_stop[gl] = rxc_q[gl] & (rxd_q[8*gl+:8] != XG_ERROR);
     end
   endgenerate
 
-  wire    [7:0] term_lanes = busy_q ? lane_term : 8'h00;
+  // The frame ends at its first control character other than /E/, which is
+  // /T/ for a good frame. The error check looks only for /T/, so a frame that
+  // ends on another character also counts as an error character.
+  wire    [7:0] term_lanes = busy_q ? lane_stop : 8'h00;
+  wire    [7:0] term_char_lanes = busy_q ? lane_term : 8'h00;
   wire          term_now = |term_lanes;
   reg     [2:0] term_lane;
   reg     [7:0] before_term;
@@ -98,15 +105,16 @@ module ofg_rx (
       if (term_lanes[l]) term_lane = l[2:0];
     end
     for (l = 0; l < 8; l = l + 1) begin
-      before_term[l] = ~|(term_lanes & ~(8'hFE << l));
+      before_term[l] = ~|(term_char_lanes & ~(8'hFE << l));
     end
   end
 
   wire start_low = rxc_q[0] & (rxd_q[7:0] == XG_START);
   wire start_high_lane = rxc_q[4] & (rxd_q[39:32] == XG_START);
-  wire start_now = (~busy_q & (start_low | start_high_lane)) |
-                   (term_now & ~term_lane[2] & start_high_lane);
-  wire start_high = ~(~busy_q & start_low);
+  // A /S/ inside a frame ends that frame, at or before its own lane, and
+  // starts the next one.
+  wire start_now = start_low | start_high_lane;
+  wire start_high = ~start_low;
 
   // preamble, whole in the /S/ word or split over two words
   wire preamble_low = (rxd_q[63:8] == {XG_SFD, {6{XG_PREAMBLE}}}) & (rxc_q[7:1] == 7'd0);
@@ -171,7 +179,7 @@ module ofg_rx (
       .half_index       (half_index_q),
       .word             (rxd_q[47:0]),
       .word_prev        (prev_q[63:32]),
-      .term_lanes       (term_lanes[5:0]),
+      .term_lanes       (term_lanes[3:0]),
       .room_ok          (room_ok_q),
       .cfg_udp_port     (cfg_udp_port),
       .cfg_vlan_untagged(cfg_vlan_untagged),
@@ -366,6 +374,9 @@ module ofg_rx (
   wire [     4:0] window_skip = split_q ? 5'd6 : 5'd2;
   reg  [     4:0] avail;
 
+  // A frame can end in the word of its decision, before split_q is loaded.
+  wire [     4:0] ended_skip = (decide ? split_high : split_q) ? 5'd6 : 5'd2;
+
   always @* begin
     if (ended_q) begin
       avail = ({2'b00, ended_lane_q} > window_skip) ? {2'b00, ended_lane_q} - window_skip : 5'd0;
@@ -401,7 +412,7 @@ module ofg_rx (
 
   always @(posedge clk) begin
     ended_lane_q  <= term_lane;
-    ended_empty_q <= {2'b00, term_lane} <= window_skip;
+    ended_empty_q <= {2'b00, term_lane} <= ended_skip;
     // remain_q only has to be exact while more than one item is left
     if (admit) begin
       split_q        <= split_high;

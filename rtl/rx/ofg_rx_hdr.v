@@ -12,7 +12,7 @@ module ofg_rx_hdr (
     input  wire [  7:0] half_index,
     input  wire [ 47:0] word,
     input  wire [63:32] word_prev,
-    input  wire [  5:0] term_lanes,
+    input  wire [  3:0] term_lanes,
     input  wire         room_ok,
     input  wire [ 15:0] cfg_udp_port,
     input  wire         cfg_vlan_untagged,
@@ -110,6 +110,9 @@ module ofg_rx_hdr (
   wire [3:0] ihl_untagged = cap_q[3][3:0];
   wire [3:0] ihl_tagged = cap_q[4][3:0];
   wire [3:0] ihl = ip_first[3:0];
+  // an IHL below 5 places the decision as IHL 5 does
+  wire [3:0] place_untagged = (ihl_untagged < IP_IHL_MIN) ? IP_IHL_MIN : ihl_untagged;
+  wire [3:0] place_tagged = (ihl_tagged < IP_IHL_MIN) ? IP_IHL_MIN : ihl_tagged;
 
   // --------------------------------------------------------------------------
   // Registered field checks
@@ -155,8 +158,8 @@ module ofg_rx_hdr (
   end
 
   always @(posedge clk) begin
-    target_high_q <= vlan_tag ? 8'd7 + {4'd0, ihl_tagged} : 8'd6 + {4'd0, ihl_untagged};
-    target_low_q  <= vlan_tag ? 8'd8 + {4'd0, ihl_tagged} : 8'd7 + {4'd0, ihl_untagged};
+    target_high_q <= vlan_tag ? 8'd7 + {4'd0, place_tagged} : 8'd6 + {4'd0, place_untagged};
+    target_low_q  <= vlan_tag ? 8'd8 + {4'd0, place_tagged} : 8'd7 + {4'd0, place_untagged};
   end
 
   // --------------------------------------------------------------------------
@@ -259,22 +262,29 @@ module ofg_rx_hdr (
   // --------------------------------------------------------------------------
   // Decision
   // --------------------------------------------------------------------------
-  // Taken in the word that completes the UDP length. The first payload item
+  // Taken in the word that completes the UDP header. The first payload item
   // is complete one word later, so the START item is decided here without a
-  // register stage.
+  // register stage. A frame that ends in this word is still decided once its
+  // UDP length field is complete, which takes lanes 0 to 3 for at_hi.
   wire at_hi = target_ok_q & (half_index == target_high_q);
   wire at_lo = target_ok_q & (half_index == target_low_q);
   wire [31:0] udp_word = at_hi ? word[31:0] : word_prev[63:32];
-  wire cut = at_hi ? |term_lanes[5:0] : |term_lanes[1:0];
+  wire cut = at_hi & |term_lanes[3:0];
   wire sum_good = tagged_q ? sum_ok(sum_t_q, carry_t_q) : sum_ok(sum_u_q, carry_u_q);
 
-  assign decide = busy & preamble_ok & ~decided_q & (at_hi | at_lo) & ~cut;
-  assign header_bad = fixed_bad_q | length_bad_q | ~sum_good | (be16(
+  wire header_any = fixed_bad_q | length_bad_q | ~sum_good | (be16(
       udp_word[31:16]
   ) != udp_length_q);
+
+  // One count per datagram, with VLAN ahead of the IPv4 and UDP length
+  // checks. admit takes header_any, which gives the same result, because
+  // the priority gate would lengthen the path from cfg_udp_port to the FIFO
+  // bypass.
+  assign decide = busy & preamble_ok & ~decided_q & (at_hi | at_lo) & ~cut;
+  assign header_bad = ~vlan_bad_q & header_any;
   assign filter_bad = vlan_bad_q | ~group_ok_q | (be16(udp_word[15:0]) != cfg_udp_port);
   assign split_high = at_hi;
-  assign admit = decide & ~header_bad & ~filter_bad & room_ok;
+  assign admit = decide & ~header_any & ~filter_bad & room_ok;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

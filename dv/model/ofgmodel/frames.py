@@ -13,6 +13,7 @@ ETH_MAX = 1518
 TPID = 0x8100
 ETHERTYPE_IPV4 = 0x0800
 PROTO_UDP = 17
+XGMII_ERROR = 0xFE
 
 DROP_NONE = None
 DROP_HEADER = "header"
@@ -43,6 +44,7 @@ class RxResult:
     declared: int = 0
     cut: bool = False
     tagged: bool = False
+    length_ok: bool = True
     reason: str = ""
 
 
@@ -77,8 +79,11 @@ def _address(raw):
 def rx_check(frame, config, error_character=False):
     """Receive outcome of one frame (no preamble, FCS included).
 
+    frame holds the bytes that arrived before the frame's end, which is its
+    /T/ or the first other control character that is not /E/ (see received).
+    error_character marks a frame with /E/ or one ended by such a character.
     payload_at is the frame byte offset of the first UDP payload byte. A frame
-    that ends before its IP total length is bad, and every byte up to its /T/
+    that ends before its IP total length is bad, and every byte up to its end
     is payload, the four bytes taken as its FCS included, because cut-through
     has forwarded them before the end is seen.
     """
@@ -87,27 +92,33 @@ def rx_check(frame, config, error_character=False):
     good_fcs = size >= 4 and frame[-4:] == fcs(frame[:-4])
     tagged = size >= 14 and struct.unpack_from(">H", frame, 12)[0] == TPID
     limit = ETH_MAX + (4 if tagged else 0)
-    ok = good_fcs and not error_character and ETH_MIN <= size <= limit
-    result = RxResult(ok=ok, tagged=tagged)
+    length_ok = ETH_MIN <= size <= limit
+    ok = good_fcs and not error_character and length_ok
+    result = RxResult(ok=ok, tagged=tagged, length_ok=length_ok)
 
     def drop(kind, reason):
         result.drop = kind
         result.reason = reason
         return result
 
-    body = frame[:-4] if size >= 4 else b""
+    # no datagram checks before the last byte of the UDP length field, whose
+    # place takes an IHL below 5 as 5
     ip_at = 18 if tagged else 14
-    if len(body) < ip_at + 20:
+    if size <= ip_at:
         return drop(DROP_HEADER, "short")
+    version_ihl = frame[ip_at]
+    ihl = (version_ihl & 0xF) * 4
+    if size < ip_at + max(ihl, 20) + 6:
+        return drop(DROP_HEADER, "short")
+
+    # the first failing check in the order of the interface table decides
     if tagged and not config.accept_tagged or not tagged and not config.accept_untagged:
         return drop(DROP_FILTER, "vlan")
-    if struct.unpack_from(">H", body, ip_at - 2)[0] != ETHERTYPE_IPV4:
+    if struct.unpack_from(">H", frame, ip_at - 2)[0] != ETHERTYPE_IPV4:
         return drop(DROP_HEADER, "ethertype")
-    version_ihl = body[ip_at]
-    ihl = (version_ihl & 0xF) * 4
-    if version_ihl >> 4 != 4 or ihl < 20 or len(body) < ip_at + ihl + 8:
+    if version_ihl >> 4 != 4 or ihl < 20:
         return drop(DROP_HEADER, "version")
-    header = body[ip_at:ip_at + ihl]
+    header = frame[ip_at:ip_at + ihl]
     if ipv4_checksum(header) != 0xFFFF:
         return drop(DROP_HEADER, "checksum")
     total = struct.unpack_from(">H", header, 2)[0]
@@ -119,10 +130,10 @@ def rx_check(frame, config, error_character=False):
     if total < ihl + 8:
         return drop(DROP_HEADER, "total length")
     udp_at = ip_at + ihl
-    udp_length = struct.unpack_from(">H", body, udp_at + 4)[0]
+    udp_length = struct.unpack_from(">H", frame, udp_at + 4)[0]
     if udp_length != total - ihl:
         return drop(DROP_HEADER, "udp length")
-    if struct.unpack_from(">H", body, udp_at + 2)[0] != config.udp_port:
+    if struct.unpack_from(">H", frame, udp_at + 2)[0] != config.udp_port:
         return drop(DROP_FILTER, "port")
     if not config.group_accepted(_address(header[16:20])):
         return drop(DROP_FILTER, "group")
@@ -130,12 +141,28 @@ def rx_check(frame, config, error_character=False):
     result.payload_at = udp_at + 8
     result.declared = udp_length - 8
     end = ip_at + total
-    if end > len(body):
+    if end > size - 4:
         result.ok = False
         result.cut = True
         end = min(end, size)
     result.payload = frame[result.payload_at:end]
     return result
+
+
+def received(frame, controls):
+    """Bytes taken as the frame, and whether a control character makes it bad.
+
+    controls maps frame byte offsets to the control codes sent there in place
+    of the bytes. The frame ends at the first code other than /E/, and every
+    /E/ before it stays in the frame as one byte of value 0xFE.
+    """
+    data = bytearray(frame)
+    ends = [offset for offset, code in controls.items() if code != XGMII_ERROR]
+    size = min([len(data)] + ends)
+    errors = [offset for offset in controls if offset < size]
+    for offset in errors:
+        data[offset] = XGMII_ERROR
+    return bytes(data[:size]), bool(ends or errors)
 
 
 # ----------------------------------------------------------------------------

@@ -8,7 +8,7 @@ import struct
 from cocotbext.eth import XgmiiFrame
 
 from ofgmodel.engine import FrameResult
-from ofgmodel.frames import DROP_FILTER, PREAMBLE, TPID, fcs, rx_check, with_fcs
+from ofgmodel.frames import DROP_FILTER, PREAMBLE, TPID, fcs, received, rx_check, with_fcs
 from ofgtb import PendingFrame
 
 XGMII_IDLE = 0x07
@@ -62,11 +62,13 @@ def payload_offset(frame):
 # Control characters inside a frame
 # ----------------------------------------------------------------------------
 def send_with_controls(tb, frame, controls, lane4=False, note=""):
-    """Queue a frame (no FCS) with control characters at frame byte offsets.
+    """Queue a frame (no FCS) with control characters at frame byte offsets,
+    and return the bytes the receiver takes as the frame.
 
     The byte under each control character is set to the character's code
     before the FCS is computed, so the model and the design read the same
-    octet and only the control flag makes the frame bad.
+    octet and only the control flag makes the frame bad. A code other than
+    /E/ ends the frame, and the model gets the bytes before it.
     """
     data = bytearray(frame)
     for offset, code in controls.items():
@@ -79,10 +81,11 @@ def send_with_controls(tb, frame, controls, lane4=False, note=""):
     control = [0] * len(wire)
     for offset in controls:
         control[len(PREAMBLE) + offset] = 1
-    tb.pending.append(PendingFrame(bytes(full), bool(controls), note))
+    taken, error = received(full, controls)
+    tb.pending.append(PendingFrame(taken, error, note))
     tb.xgmii.force_offset_start = lane4
     tb.xgmii.send_nowait(XgmiiFrame(wire, control))
-    return bytes(full)
+    return taken
 
 
 # ----------------------------------------------------------------------------

@@ -10,8 +10,8 @@ from scapy.layers.inet import IPOption
 from ofgmodel import params as p
 from ofgmodel.ensemble import random_ensemble
 from ofgmodel.feed import FeedConfig, build_payload
-from ofgmodel.frames import DROP_FILTER, DROP_HEADER, PREAMBLE, no_padding_fcs, truncated, \
-    udp_frame, with_fcs
+from ofgmodel.frames import DROP_FILTER, DROP_HEADER, PREAMBLE, no_padding_fcs, rx_check, \
+    truncated, udp_frame, with_fcs
 from ofgmodel.profiles import all_buy_profile
 from ofgtb import Testbench
 from tbx_frames import (XGMII_ERROR, XGMII_IDLE, XGMII_SEQUENCE, install_vlan_filter,
@@ -236,7 +236,9 @@ async def test_frame_errors(dut):
         tb.send(with_fcs(plain(bodies()), corrupt=corrupt))
 
     # control characters in bytes no field reads: feed header, message tail, FCS
+    # (/E/ leaves the frame running, /I/ and /Q/ end it where they stand)
     controls = 0
+    cut_runts = 0
     for code, place in ((XGMII_ERROR, "header"), (XGMII_ERROR, "tail"), (XGMII_IDLE, "tail"),
                         (XGMII_SEQUENCE, "header"), (XGMII_ERROR, "fcs")):
         items = bodies()
@@ -248,7 +250,9 @@ async def test_frame_errors(dut):
             offset = body_offsets(start, header, items)[1] + 40
         else:
             offset = len(frame) + 1
-        send_with_controls(tb, frame, {offset: code}, note=f"control {code:#x} in {place}")
+        taken = send_with_controls(tb, frame, {offset: code},
+                                   note=f"control {code:#x} in {place}")
+        cut_runts += not rx_check(taken, rx, error_character=True).length_ok
         controls += 1
         tb.send(with_fcs(plain(bodies(1))))
 
@@ -275,6 +279,7 @@ async def test_frame_errors(dut):
     tb.log.info("%d frames, %d bad", len(tb.frame_results), len(bad))
     assert delta[2] == controls, f"error character counter {delta[2]}, expected {controls}"
     assert 2 <= delta[1] <= 2 + controls, f"bad FCS counter {delta[1]}"
+    length_errors += cut_runts
     assert delta[3] == length_errors, f"length counter {delta[3]}, expected {length_errors}"
     assert delta[6] == 0, f"{delta[6]} datagrams dropped by admission"
     cancels = sum(1 for entry in tb.board.triggers.values()

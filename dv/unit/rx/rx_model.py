@@ -67,12 +67,17 @@ class Item:
 
 @dataclass
 class Arrival:
-    """A frame as it was seen on XGMII, with the cycle of its /S/ word."""
+    """A frame as it was seen on XGMII, with the cycle of its /S/ word.
+
+    frame holds the bytes before the frame's end (ofgmodel.frames.received),
+    so the end is /T/ or the control character that cut the frame.
+    """
 
     frame: bytes
     start_cycle: int
     lane: int
     stamp: int
+    error_character: bool = False
 
     def position(self, offset):
         """Lane count from the /S/ word to frame byte offset (0 follows the SFD)."""
@@ -93,14 +98,15 @@ class Arrival:
 def frame_items(arrival, datagram, tag, config):
     """Items of one admitted datagram with their unstalled cycles, or None for
     a frame that gives no datagram."""
-    result = rx_check(arrival.frame, config)
+    result = rx_check(arrival.frame, config, arrival.error_character)
     if result.drop is not None:
         return None
     payload = result.payload
     at = result.payload_at
 
+    # the start item carries the declared payload length, also for a cut frame
     start_word = arrival.cycle_of(at - 1)
-    items = [Item(KIND_START, data=(len(payload) << STAMP_BITS) | (arrival.stamp & STAMP_MASK),
+    items = [Item(KIND_START, data=(result.declared << STAMP_BITS) | (arrival.stamp & STAMP_MASK),
                   frame=tag, reference=start_word, due=start_word + START_DELAY)]
 
     # the last item's window closes eight bytes after its start, past the payload

@@ -11,9 +11,12 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 from cocotbext.eth import XgmiiFrame, XgmiiSource
 
 from ofgmodel import host
-from ofgmodel.frames import PREAMBLE
-from rx_model import (ITEM_BYTES, KIND_DATA, KIND_END, KIND_START, UDP_PAYLOAD, Arrival, Item,
-                      expected_items, feed_config, feed_datagram, rx_config)
+from scapy.layers.inet import IPOption
+
+from ofgmodel.frames import (DROP_FILTER, DROP_HEADER, PREAMBLE, fcs, received, rx_check,
+                             udp_frame, with_fcs)
+from rx_model import (ITEM_BYTES, KIND_DATA, KIND_END, KIND_START, UDP_PAYLOAD,
+                      Arrival, Item, expected_items, feed_config, feed_datagram, rx_config)
 
 CLOCK_PS = 2560
 TOD_BASE = (1 << 32) - 40_000
@@ -65,7 +68,7 @@ class Bench:
         self.expected = []
         self.admitted = 0
 
-    async def start(self):
+    async def start(self, source=True):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
         dut.xgmii_rxd.value = XGMII_IDLE
@@ -73,8 +76,9 @@ class Bench:
         dut.tod_ns.value = tod_at(0)
         dut.msg_rx_ready.value = 1
         self.configure()
-        self.xgmii = XgmiiSource(dut.xgmii_rxd, dut.xgmii_rxc, dut.clk)
-        self.xgmii.log.setLevel("WARNING")
+        if source:
+            self.xgmii = XgmiiSource(dut.xgmii_rxd, dut.xgmii_rxc, dut.clk)
+            self.xgmii.log.setLevel("WARNING")
         dut.rst_n.value = 0
         await ClockCycles(dut.clk, RESET_CYCLES)
         dut.rst_n.value = 1
@@ -140,7 +144,8 @@ class Bench:
         for lane in (0, 4):
             if (control >> lane) & 1 and (data >> (8 * lane)) & 0xFF == XGMII_START:
                 assert self.pending, f"cycle {cycle}: /S/ with no frame queued"
-                arrival = Arrival(self.pending.pop(0), cycle, lane, tod_at(cycle))
+                frame, error = self.pending.pop(0)
+                arrival = Arrival(frame, cycle, lane, tod_at(cycle), error)
                 self.arrivals.append(arrival)
                 stall = self.stall_plan.get(len(self.arrivals) - 1)
                 if stall is not None:
@@ -151,8 +156,20 @@ class Bench:
     # Traffic
     # ========================================================================
     def send(self, frame):
-        self.pending.append(frame)
+        self.pending.append((frame, False))
         self.xgmii.send_nowait(XgmiiFrame(bytes(PREAMBLE + frame)))
+
+    async def drive(self, words, extra=64):
+        """XGMII words straight onto the ports, for a bench started without
+        a source, then idles until the last item is taken."""
+        dut = self.dut
+        for data, control in words + [(XGMII_IDLE, 0xFF)] * extra:
+            await FallingEdge(dut.clk)
+            dut.xgmii_rxd.value = data
+            dut.xgmii_rxc.value = control
+        while self.head is not None:
+            await ClockCycles(dut.clk, 16)
+        await ClockCycles(dut.clk, extra)
 
     def send_datagrams(self, count, seq=0x1000, lengths=None):
         for index in range(count):
@@ -339,3 +356,227 @@ async def test_stall_326_cycles(dut):
     cycles = ADMISSION_ITEMS - (2 + ceil_div(UDP_PAYLOAD, ITEM_BYTES))
     datagrams = STALLED_DATAGRAM + ceil_div(cycles, BOUNDARY_CYCLES) + 2
     await stall_case(dut, 24, cycles, datagrams, within_datagram=False)
+
+
+# ============================================================================
+# Header check outcomes
+# ============================================================================
+EVENT_HEADER = 4
+EVENT_FILTER = 5
+EVENT_CUT = 9
+
+
+async def outcome_case(dut, seed, frames, accept_tagged=True):
+    """Items and drop counts of each frame against the receive model."""
+    bench = Bench(dut, seed)
+    bench.config.accept_tagged = accept_tagged
+    await bench.start()
+    for frame in frames:
+        bench.send(frame)
+    await bench.idle()
+
+    expected, admitted = expected_items(bench.arrivals, bench.config)
+    results = [rx_check(arrival.frame, bench.config) for arrival in bench.arrivals]
+    drops = [result.drop for result in results]
+    dut._log.info("model drops %s, counts header %d filter %d admitted %d cut %d",
+                  drops, bench.events[EVENT_HEADER], bench.events[EVENT_FILTER],
+                  bench.events[EVENT_ADMITTED], bench.events[EVENT_CUT])
+    assert bench.events[EVENT_HEADER] == drops.count(DROP_HEADER), \
+        f"{bench.events[EVENT_HEADER]} header errors, model {drops.count(DROP_HEADER)}"
+    assert bench.events[EVENT_FILTER] == drops.count(DROP_FILTER), \
+        f"{bench.events[EVENT_FILTER]} filtered, model {drops.count(DROP_FILTER)}"
+    assert bench.events[EVENT_ADMITTED] == admitted, \
+        f"{bench.events[EVENT_ADMITTED]} admitted, model {admitted}"
+    assert bench.events[EVENT_CUT] == sum(result.cut for result in results), \
+        f"{bench.events[EVENT_CUT]} cut frames, model {sum(result.cut for result in results)}"
+    assert [item.fields() for item in bench.items] == [item.fields() for item in expected], \
+        f"items {[str(item) for item in bench.items]}, expected {[str(e) for e in expected]}"
+
+
+@cocotb.test()
+async def test_vlan_before_header(dut):
+    """A tagged frame refused by VLAN[1] counts as filtered even when its
+    IPv4 header is also bad, as the VLAN check comes first."""
+    config = rx_config()
+    payload = bytes(range(40))
+    frames = [
+        with_fcs(udp_frame(payload, config, vlan=5, chksum=0x1234)),
+        with_fcs(udp_frame(payload, config, vlan=5, proto=6)),
+        with_fcs(udp_frame(payload, config, vlan=5)),
+        with_fcs(udp_frame(payload, config, chksum=0x1234)),
+    ]
+    await outcome_case(dut, 31, frames, accept_tagged=False)
+
+
+@cocotb.test()
+async def test_cut_in_udp_header(dut):
+    """Frames that end anywhere from the last byte of the UDP length field
+    to the fifth payload byte, against the model's datagram checks."""
+    config = rx_config()
+    full = udp_frame(bytes(range(64)), config)
+    udp_end = 14 + 20 + 8
+    frames = [full[:udp_end - 2 + cut] for cut in range(8)]
+    await outcome_case(dut, 32, frames)
+
+
+# ============================================================================
+# Frame ended by an error without /T/
+# ============================================================================
+XGMII_TERM = 0xFD
+XGMII_ERROR = 0xFE
+XGMII_IDLE_BYTE = 0x07
+LANES_PER_WORD = 8
+
+
+def xgmii_words(lanes):
+    """(data, control) words from (byte, is_control) lanes, idle padded."""
+    lanes = list(lanes)
+    lanes += [(XGMII_IDLE_BYTE, 1)] * (-len(lanes) % LANES_PER_WORD)
+    words = []
+    for first in range(0, len(lanes), LANES_PER_WORD):
+        data = control = 0
+        for lane, (byte, ctrl) in enumerate(lanes[first:first + LANES_PER_WORD]):
+            data |= byte << (8 * lane)
+            control |= ctrl << lane
+        words.append((data, control))
+    return words
+
+
+@cocotb.test()
+async def test_error_without_terminate(dut):
+    """A frame that the PCS ends with /E/ and idles, as its receive state
+    machine does for a bad block, must not hold the receiver busy: the next
+    good frame is still admitted."""
+    bench = Bench(dut, 41)
+    cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
+    dut.xgmii_rxd.value = XGMII_IDLE
+    dut.xgmii_rxc.value = 0xFF
+    dut.tod_ns.value = 0
+    dut.msg_rx_ready.value = 1
+    bench.configure()
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, RESET_CYCLES)
+    dut.rst_n.value = 1
+    await ClockCycles(dut.clk, RESET_CYCLES)
+
+    config = bench.config
+    cut = with_fcs(udp_frame(bytes(range(200)), config))[:120]
+    good = with_fcs(udp_frame(bytes(range(100)), config))
+    start = [(XGMII_START, 1)] + [(byte, 0) for byte in PREAMBLE[1:]]
+    words = xgmii_words(start + [(byte, 0) for byte in cut] + [(XGMII_ERROR, 1)])
+    words += [(XGMII_IDLE, 0xFF)] * 40
+    words += xgmii_words(start + [(byte, 0) for byte in good] + [(XGMII_TERM, 1)])
+    words += [(XGMII_IDLE, 0xFF)] * 60
+
+    events = [0] * EVENT_BITS
+    busy_cycles = 0
+    for data, control in words:
+        await FallingEdge(dut.clk)
+        dut.xgmii_rxd.value = data
+        dut.xgmii_rxc.value = control
+        await ReadOnly()
+        event = int(dut.rx_csr_event.value)
+        for bit in range(EVENT_BITS):
+            events[bit] += (event >> bit) & 1
+        busy_cycles += int(dut.rx_busy.value)
+    dut._log.info("events %s, rx_busy high %d of %d cycles", events, busy_cycles, len(words))
+    assert events[EVENT_ADMITTED] == 2, \
+        f"{events[EVENT_ADMITTED]} datagrams admitted, expected both frames"
+
+
+@cocotb.test()
+async def test_datagram_check_boundary(dut):
+    """Frames that end one byte before the last byte of the UDP length field
+    get no datagram checks and those that end just after it are decided, with
+    and without a tag and IPv4 options."""
+    config = rx_config()
+    payload = bytes(range(64))
+    frames = []
+    for vlan in (None, 9):
+        for option_bytes in (0, 40):
+            options = [IPOption(b"\x01" * (option_bytes - 1) + b"\x00")] if option_bytes else []
+            full = udp_frame(payload, config, vlan=vlan, options=options)
+            field_end = 14 + (0 if vlan is None else 4) + 20 + option_bytes + 6
+            frames += [full[:field_end - 1], full[:field_end]]
+    assert [len(frame) for frame in frames] == [39, 40, 79, 80, 43, 44, 83, 84], \
+        "setup: frame sizes"
+    await outcome_case(dut, 33, frames)
+
+
+# ============================================================================
+# Frames ended by other control characters
+# ============================================================================
+XGMII_SEQUENCE = 0x9C
+EVENT_FRAME = 0
+EVENT_BAD_FCS = 1
+EVENT_ERROR = 2
+EVENT_GOOD = 8
+
+
+def frame_lanes(frame, controls=None):
+    """Lanes from /S/ to the last frame byte, with control codes at frame
+    offsets."""
+    controls = controls or {}
+    lanes = [(XGMII_START, 1)] + [(byte, 0) for byte in PREAMBLE[1:]]
+    for offset, byte in enumerate(frame):
+        code = controls.get(offset)
+        lanes.append((byte, 0) if code is None else (code, 1))
+    return lanes
+
+
+@cocotb.test()
+async def test_control_character_ends_frame(dut):
+    """A control character other than /E/ ends the frame as a bad one, and a
+    /S/ in lane 0 or 4 also starts the next frame, which is received."""
+    bench = Bench(dut, 42)
+    await bench.start(source=False)
+    config = bench.config
+
+    def datagram(length):
+        return with_fcs(udp_frame(bytes(bench.rng.getrandbits(8) for _ in range(length)),
+                                  config))
+
+    idle = [(XGMII_IDLE_BYTE, 1)] * 16
+    lanes = []
+
+    def alone(frame, controls=None):
+        lanes.extend(frame_lanes(frame, controls) + [(XGMII_TERM, 1)] + idle)
+        lanes.extend([(XGMII_IDLE_BYTE, 1)] * (-len(lanes) % LANES_PER_WORD))
+        bench.pending.append(received(frame, controls or {}))
+
+    def restarted(first, cut, second):
+        lanes.extend(frame_lanes(first[:cut]))
+        assert len(lanes) % 4 == 0, "setup: /S/ not in lane 0 or 4"
+        bench.pending.append(received(first, {cut: XGMII_START}))
+        alone(second)
+
+    alone(datagram(120))
+    alone(datagram(200), {100: XGMII_IDLE_BYTE})
+    alone(datagram(200), {80: XGMII_ERROR, 130: XGMII_SEQUENCE})
+    restarted(datagram(150), 104, datagram(90))
+    restarted(datagram(150), 108, datagram(70))
+    restarted(datagram(150), 24, datagram(60))
+    await bench.drive(xgmii_words(lanes))
+
+    assert len(bench.arrivals) == 9 and not bench.pending, \
+        f"setup: {len(bench.arrivals)} frames seen"
+    results = [rx_check(arrival.frame, config, arrival.error_character)
+               for arrival in bench.arrivals]
+    expected, admitted = expected_items(bench.arrivals, config)
+    counts = {
+        EVENT_FRAME: len(results),
+        EVENT_BAD_FCS: sum(arrival.frame[-4:] != fcs(arrival.frame[:-4])
+                           for arrival in bench.arrivals),
+        EVENT_ERROR: sum(arrival.error_character for arrival in bench.arrivals),
+        EVENT_HEADER: sum(result.drop == DROP_HEADER for result in results),
+        EVENT_FILTER: sum(result.drop == DROP_FILTER for result in results),
+        EVENT_ADMITTED: admitted,
+        EVENT_GOOD: sum(result.ok for result in results),
+        EVENT_CUT: sum(result.cut for result in results),
+    }
+    dut._log.info("events %s, model %s", bench.events, counts)
+    for event, count in counts.items():
+        assert bench.events[event] == count, \
+            f"event {event} counted {bench.events[event]} times, model {count}"
+    assert [item.fields() for item in bench.items] == [item.fields() for item in expected], \
+        f"items {[str(item) for item in bench.items]}, expected {[str(e) for e in expected]}"
