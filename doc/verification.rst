@@ -274,13 +274,16 @@ measured before these tests existed.
 -----------
 
 Coverage is measured by Verilator with line and branch points
-(``--coverage-line``) and with the cover properties of
-``dv/coverage/ofg_cover.sv`` (``--coverage-user``). The cover file is bound
-into ``ofg_top`` by coverage builds only, so no unit file changes and no
-shipped build sees it. Every test writes its own data file, and the files of
-all suites are merged with ``verilator_coverage``. Line and branch figures are
-taken from the merged lcov tracefile over ``rtl/``, per unit folder. The bound
-checkers are left out.
+(``--coverage-line``) and with cover properties (``--coverage-user``). The
+points that span several units are kept in ``dv/coverage/ofg_cover.sv``, which
+is bound into ``ofg_top`` by coverage builds only, so no unit file changes and
+no shipped build sees it. The points of one unit's own behaviour are kept in
+its bound checker, so the unit testbench reaches them as well as the top
+level. A build without ``--coverage-user`` ignores cover properties. Every
+test writes its own data file, and the files of all suites are merged with
+``verilator_coverage``. The hits of a point are summed over its instances and
+suites. Line and branch figures are taken from the merged lcov tracefile over
+``rtl/``, per unit folder. The bound checkers are left out.
 
 Every unit must reach 90 % of its lines and 90 % of its branches, and every
 cover point must be hit at least once. A unit or cover point that misses and
@@ -339,11 +342,10 @@ section 7.
      - ``top.test_mdl_commit::test_commit_targets``,
        ``top.test_swap_safety::test_swap_under_line_rate``
    * - ``c_canary_frame_first_landing``
-     - A start character raises ``rx_busy`` in the cycle of a canary
-       vector's first landing
+     - A frame starts in the cycle of a canary vector's first landing
      - ``top.test_canary::test_canary_frame_start_sweep``
    * - ``c_canary_frame_announce``, ``c_canary_frame_alloc``
-     - ``rx_busy`` rises in the cycle in which a canary announce or
+     - A frame starts in the cycle in which a canary announce or
        allocation is accepted
      - ``top.test_canary::test_canary_frame_start_sweep``
    * - ``c_canary_abandoned``
@@ -364,6 +366,10 @@ section 7.
    * - ``c_sigma_lowered_while_presented``
      - The same, while a trigger waits for ``tready``
      - ``top.test_regulators::test_sigma_closed_while_presented``
+
+A frame start in the canary points is a ``/S/`` in lane 0 or lane 4 as the
+framer decodes it. A ``/S/`` inside a frame ends that frame and starts the
+next one while ``rx_busy`` stays high, and it counts as a start as well.
 
 6.2 Invariants
 --------------
@@ -482,6 +488,77 @@ the earlier tests never gave: more buys in one frame than the table holds
 ahead and swept over the frame end, a memory model that takes 16 read
 addresses while it holds its read data, and a held log write channel.
 
+6.4 Unit behaviours
+-------------------
+
+The points of one unit's own behaviour are declared in its bound checker, so
+the unit testbench reaches them as well as the top level. They cover the frame
+ends and the datagram check order of the receive path (interface
+specification, section 4.1), the wait of an ``inst_map`` behind messages on its
+slot (section 5.1), the trigger that waits behind a held confirm or cancel
+(sections 7.2, 7.3 and 7.5) and the log ring indices (section 8.3). The points
+are listed in the table, with the hits of each test in parentheses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Condition
+     - Hit by
+   * - ``c_trg_trigger_behind_close``
+     - A confirm or cancel completes its handshake while a trigger admitted
+       behind it waits in ``wait_valid_q``
+     - ``trg.test_trg::test_confirm_held`` (1),
+       ``test_waiting_ahead_of_confirms`` (1),
+       ``test_offers_behind_waiting_trigger`` (1),
+       ``test_halt_with_waiting_trigger`` (1),
+       ``top.test_regulators::test_trigger_behind_held_confirm`` (1)
+   * - ``c_trg_halt_trigger_waiting``
+     - Halt rises while a trigger waits behind a held confirm or cancel
+     - ``trg.test_trg::test_halt_with_waiting_trigger`` (1)
+   * - ``c_rx_end_other_control``
+     - A frame ends at a control character that is not ``/T/``, not ``/E/``
+       and not a ``/S/`` in lane 0 or 4 (for example ``/I/``)
+     - ``rx.test_rx::test_control_character_ends_frame`` (2),
+       ``test_error_without_terminate`` (1)
+   * - ``c_rx_start_inside_frame``
+     - A ``/S/`` in lane 0 or 4 ends a frame and starts the next one
+     - ``rx.test_rx::test_control_character_ends_frame`` (3)
+   * - ``c_rx_vlan_and_ipv4_bad``
+     - A datagram is decided while it fails the VLAN check and an IPv4
+       header check (fixed fields, total length or checksum)
+     - ``rx.test_rx::test_vlan_before_header`` (2),
+       ``top.test_spec_receive::test_datagram_with_two_faults`` (3)
+   * - ``c_ist_map_held_slot_busy``
+     - An ``inst_map`` that could enter the map lookup waits for a message
+       that found its slot and still owes a beat or an update
+       (``slot_busy``)
+     - ``ist.test_ist::test_edit_around_key_with_late_price`` (54),
+       ``test_edit_between_key_and_price`` (8)
+   * - ``c_ist_map_held_key_pass``
+     - The same wait for one cycle behind a key pass in the compare stage
+       that leaves later work (``s1_more_q``), with no message owing on the
+       slot
+     - ``ist.test_ist::test_edit_around_key_with_late_price`` (4)
+   * - ``c_csr_log_rd_index_refused``
+     - A LOG_RD_INDEX write at or above LOG_SIZE is refused with SLVERR
+     - ``top.test_spec_registers::test_log_read_index_range`` (5)
+   * - ``c_csr_log_size_empties_ring``
+     - A LOG_SIZE write is taken while LOG_RD_INDEX and LOG_WR_INDEX differ
+     - ``top.test_spec_registers::test_log_read_index_range`` (1),
+       ``test_log_size_over_unread_records`` (1)
+
+These counts were measured after the run of section 7. The rx, ist and trg
+suites were run whole on coverage builds, and on a coverage build of the top
+level six tests were run: the four named in the table,
+``top.test_canary::test_canary_frame_start_sweep`` and
+``top.test_spec_registers::test_log_gap_after_disable_and_resize``. csr has no
+unit testbench, so its points are reached only at the top level. In
+``test_log_read_index_range`` the ring that LOG_SIZE empties holds no written
+record, because only the host has moved LOG_RD_INDEX, so
+``test_log_size_over_unread_records`` writes LOG_SIZE over four records that
+were written and not yet freed.
+
 7. Results
 ==========
 
@@ -491,6 +568,8 @@ passed) on Verilator 5.052. The ``test_cover_host`` and
 ``test_cover_triggers`` tests were written during that run and were run on
 the same coverage build after it.
 Every unit meets 90 % of lines and branches, and all 43 cover points were hit.
+The points of section 6.4 and the frame start of the canary points came
+later, and their hits were measured as section 6.4 describes.
 
 .. list-table::
    :header-rows: 1

@@ -13,6 +13,9 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.tsv"
+# cover points of the plan in the top-level cover file and the bound checkers
+POINT_FILES = [ROOT / "dv" / "coverage" / "ofg_cover.sv"] + sorted(
+    (ROOT / "rtl" / "checkers").glob("*.sv"))
 KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 TARGET = 90.0
 SKIPPED = ("rtl/checkers/",)
@@ -154,7 +157,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True, help="test build folder holding the suites")
     parser.add_argument("--out", required=True)
-    parser.add_argument("--points", default=str(ROOT / "dv" / "coverage" / "ofg_cover.sv"))
+    parser.add_argument("--points", nargs="+", default=[str(path) for path in POINT_FILES])
     args = parser.parse_args()
 
     listed = known_issues()
@@ -194,9 +197,11 @@ def main():
                 f"branches {branch_pct:5.1f}% ({branch_hit}/{branch_found})")
         results.append((f"coverage::{unit}", ok, note))
 
-    # cover points of the plan, each declared once in the points file
+    # cover points of the plan, each declared once in the points files
     points = read_points(merged)
-    declared = re.findall(r"^\s*(c_\w+)\s*:\s*$", Path(args.points).read_text(), re.M)
+    declared = []
+    for path in args.points:
+        declared += re.findall(r"^\s*(c_\w+)\s*:\s*$", Path(path).read_text(), re.M)
     for name in declared:
         hits = points.get(name)
         note = "not built" if hits is None else f"{hits} hits"

@@ -8,7 +8,9 @@ module ofg_cover (
     input wire rst_n,
 
     // receive and messages
-    input wire        rx_busy,
+    // A /S/ inside a frame starts the next one while rx_busy stays high, so
+    // frame starts come from the framer and not from a rise of rx_busy.
+    input wire        frame_start,
     input wire [ 9:0] rx_csr_event,
     input wire [31:0] msg_mdl_seq,
     input wire        msg_fsb_alloc_valid,
@@ -145,7 +147,6 @@ module ofg_cover (
   // ==========================================================================
   // Stream history
   // ==========================================================================
-  logic        rx_busy_q;
   logic        halt_q;
   logic        beat_side_q;
   logic        last_seq_valid_q;
@@ -165,7 +166,6 @@ module ofg_cover (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rx_busy_q        <= 1'b0;
       halt_q           <= 1'b0;
       beat_side_q      <= 1'b0;
       last_seq_valid_q <= 1'b0;
@@ -176,7 +176,6 @@ module ofg_cover (
       last_map_ctx_q   <= '0;
       reads_open_q     <= '0;
     end else begin
-      rx_busy_q   <= rx_busy;
       halt_q      <= csr_trg_halt;
       beat_side_q <= beat_side;
       if (beat_decision) begin
@@ -193,7 +192,6 @@ module ofg_cover (
     end
   end
 
-  wire frame_start = rx_busy && !rx_busy_q;
   wire halt_rise = csr_trg_halt && !halt_q;
 
   // ==========================================================================
@@ -393,7 +391,7 @@ endmodule
 bind ofg_top ofg_cover u_cover (
     .clk                    (clk),
     .rst_n                  (rst_sync_n),
-    .rx_busy                (rx_busy),
+    .frame_start            (u_rx.start_now),
     .rx_csr_event           (rx_csr_event),
     .msg_mdl_seq            (msg_mdl_seq),
     .msg_fsb_alloc_valid    (msg_fsb_alloc_valid),

@@ -49,7 +49,11 @@ module ofg_csr_chk (
     input wire [ 63:0] csr_log_base,
     input wire [ 23:0] csr_log_size,
     input wire         csr_log_size_write,
-    input wire [  2:0] log_csr_event
+    input wire [  2:0] log_csr_event,
+    input wire         wr_rd_index_bad,
+    input wire         wr_log_size,
+    input wire [ 23:0] log_rd_index_q,
+    input wire [ 23:0] log_csr_wr_index
 );
 
   // ==========================================================================
@@ -297,6 +301,13 @@ module ofg_csr_chk (
 
   a_error_disables :
   assert property (@(posedge clk) disable iff (!rst_n) log_csr_event[2] |=> !log_enable_q);
+
+  c_csr_log_rd_index_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_fire && wr_rd_index_bad);
+
+  c_csr_log_size_empties_ring :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      wr_log_size && log_csr_wr_index != log_rd_index_q);
 
 endmodule
 

@@ -62,7 +62,14 @@ module ofg_ist_chk (
     input logic        mdl_pw_bank,
     input logic [11:0] mdl_pw_addr,
     input logic        pw_quant,
-    input logic        ist_pw_ready
+    input logic        ist_pw_ready,
+    input logic        edit_pending_q,
+    input logic        edit_map,
+    input logic        slot_busy,
+    input logic        s1_more_q,
+    input logic        has_req,
+    input logic        key_offer,
+    input logic        issue_ok
 );
 
   // ==========================================================================
@@ -356,6 +363,15 @@ module ofg_ist_chk (
 
   a_edit_after_message :
   assert property (@(posedge clk) disable iff (off) later_pass |-> !overtaken_q[s1_ctx_q]);
+
+  // an inst_map that could enter the lookup in this cycle but for its hold
+  wire map_held = edit_pending_q && edit_map && !has_req && !key_offer && issue_ok;
+
+  c_ist_map_held_slot_busy :
+  cover property (@(posedge clk) disable iff (off) map_held && slot_busy);
+
+  c_ist_map_held_key_pass :
+  cover property (@(posedge clk) disable iff (off) map_held && !slot_busy && s1_valid_q && s1_more_q);
 
   // ==========================================================================
   // Profile writes

@@ -32,7 +32,12 @@ module ofg_rx_chk #(
     input logic        fcs_valid,
     input logic        end_fire,
     input logic        end_a_preamble_q,
-    input logic [ 9:0] event_d
+    input logic [ 9:0] event_d,
+    input logic [63:0] rxd_q,
+    input logic [ 7:0] lane_term,
+    input logic        term_now,
+    input logic [ 2:0] term_lane,
+    input logic        decide
 );
 
   // Assertions sample rst_n for disable iff, which Verilator reports against
@@ -48,6 +53,7 @@ module ofg_rx_chk #(
   localparam integer EV_LENGTH = 3;
   localparam integer EV_GOOD = 8;
   localparam integer EV_CUT = 9;
+  localparam logic [7:0] XG_START = 8'hFB;
 
   // --------------------------------------------------------------------------
   // Stream bracketing state
@@ -219,6 +225,23 @@ module ofg_rx_chk #(
 
   a_good_item :
   assert property (@(posedge clk) disable iff (!rst_n) end_item |-> item_ok == event_d[EV_GOOD]);
+
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  wire [7:0] end_char = rxd_q[8*term_lane+:8];
+  wire end_by_start = term_now && end_char == XG_START && term_lane[1:0] == 2'd0;
+  wire ipv4_bad = u_hdr.fixed_bad_q || u_hdr.length_bad_q || !u_hdr.sum_good;
+
+  c_rx_end_other_control :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      term_now && !lane_term[term_lane] && !end_by_start);
+
+  c_rx_start_inside_frame :
+  cover property (@(posedge clk) disable iff (!rst_n) end_by_start);
+
+  c_rx_vlan_and_ipv4_bad :
+  cover property (@(posedge clk) disable iff (!rst_n) decide && u_hdr.vlan_bad_q && ipv4_bad);
 
   /* verilator lint_on SYNCASYNCNET */
 

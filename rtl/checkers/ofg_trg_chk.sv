@@ -85,6 +85,17 @@ module ofg_trg_chk (
 `endif
 
   // ==========================================================================
+  // Cover points
+  // ==========================================================================
+`ifndef FORMAL
+  c_trg_trigger_behind_close :
+  cover property (@(posedge clk) disable iff (!rst_n) wait_valid_q && close_hs);
+
+  c_trg_halt_trigger_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(csr_trg_halt) && wait_valid_q);
+`endif
+
+  // ==========================================================================
   // Outstanding table
   // ==========================================================================
 `ifndef FORMAL

@@ -25,6 +25,16 @@ RESET_WALK = 4096
 LOG_BASE = 0x7_4000_0000
 
 
+async def logging_off(tb):
+    await tb.write(p.OFG_REG_LOG_CTRL, 0)
+    for _ in range(100):
+        status, _resp = await tb.read(p.OFG_REG_LOG_STATUS)
+        if not status & 1:
+            return
+        await ClockCycles(tb.dut.clk, 16)
+    raise AssertionError(f"LOG_STATUS {status:#x} still busy with logging off")
+
+
 async def wait_count(tb, address, value, cycles=2000):
     for _ in range(cycles // 8):
         seen, _resp = await tb.read(address)
@@ -303,15 +313,6 @@ async def test_log_gap_after_disable_and_resize(dut):
         await tb.drain(100)
         return tb.board.order[first:]
 
-    async def logging_off():
-        await tb.write(p.OFG_REG_LOG_CTRL, 0)
-        for _ in range(100):
-            status, _resp = await tb.read(p.OFG_REG_LOG_STATUS)
-            if not status & 1:
-                return
-            await ClockCycles(dut.clk, 16)
-        raise AssertionError(f"LOG_STATUS {status:#x} still busy with logging off")
-
     # messages released while logging is off are no drops
     ring = LogHost(tb, LOG_BASE, 16)
     await ring.start()
@@ -331,7 +332,7 @@ async def test_log_gap_after_disable_and_resize(dut):
     full += await batch(10)
     await ring.collect()
     check_records(tb, ring, logged + full[:15])
-    await logging_off()
+    await logging_off(tb)
     resized = LogHost(tb, LOG_BASE + 0x1000, 32)
     await resized.start()
     after = await batch(4)
@@ -339,7 +340,7 @@ async def test_log_gap_after_disable_and_resize(dut):
     check_records(tb, resized, after, gaps=(0,))
 
     # a new size with no drop since the last record: no gap
-    await logging_off()
+    await logging_off(tb)
     again = LogHost(tb, LOG_BASE + 0x2000, 16)
     await again.start()
     last = await batch(4)
@@ -347,6 +348,55 @@ async def test_log_gap_after_disable_and_resize(dut):
     check_records(tb, again, last)
     drops = counter_delta(before, await read_counters(tb, list(before)))
     assert drops[p.OFG_STAT_LOG_RING_FULL] == 5, f"ring-full drops {drops}"
+    await tb.finish()
+
+
+# ============================================================================
+# New ring size over records not yet read
+# ============================================================================
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_log_size_over_unread_records(dut):
+    tb = Testbench(dut, seed=3107, watchdog=200_000)
+    await tb.start()
+    profile = await mixed_engine(tb, 3107)
+    seq = 0x100
+
+    async def batch(count):
+        nonlocal seq
+        first = len(tb.board.order)
+        tb.send(mixed_datagram(tb, profile, seq, count))
+        seq += count
+        await tb.drain(100)
+        return tb.board.order[first:]
+
+    # six records written, two of them read and freed
+    ring = LogHost(tb, LOG_BASE, 16)
+    await ring.start()
+    await batch(6)
+    written = await ring.write_index()
+    assert written == 6, f"setup: LOG_WR_INDEX {written} after six messages"
+    await tb.write(p.OFG_REG_LOG_RD_INDEX, 2)
+    await logging_off(tb)
+
+    # the new size leaves an empty ring at slot 0
+    wrong = []
+    await tb.write(p.OFG_REG_LOG_SIZE, 8)
+    for name, address in (("LOG_WR_INDEX", p.OFG_REG_LOG_WR_INDEX),
+                          ("LOG_RD_INDEX", p.OFG_REG_LOG_RD_INDEX)):
+        seen, _resp = await tb.read(address)
+        if seen != 0:
+            wrong.append(f"{name} {seen} after the LOG_SIZE write, expected 0")
+    status, _resp = await tb.read(p.OFG_REG_LOG_STATUS)
+    if status & 2:
+        wrong.append(f"LOG_STATUS {status:#x} shows the new ring full")
+    assert not wrong, f"LOG_SIZE over unread records: {wrong}"
+
+    # the next records start at slot 0 with phase 1 and no gap
+    resized = LogHost(tb, LOG_BASE, 8)
+    await resized.start()
+    after = await batch(5)
+    await resized.collect()
+    check_records(tb, resized, after)
     await tb.finish()
 
 
