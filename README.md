@@ -184,7 +184,7 @@ figured unit is unchanged between its commit and this release.
 | ofg_ist | full | | | | | | | | | not laid out | `make pnr PNR_UNITS=ofg_ist` |
 | ofg_fsb | full | 456b5d0 | | | | | | | | first attempt stopped in global routing | `make pnr PNR_UNITS=ofg_fsb` |
 | ofg_cmp | `GROUPS 1 LANES 4` | | | | | | | | | not laid out | `make pnr PNR_UNITS=ofg_cmp` |
-| ofg_acc | full | 859e67f | 22,547 | 0 | 0 | +61.6 ps | +53.5 ps | +626.6 ps | −7.0 ps | hold missed at BC, second attempt not run | `make pnr PNR_UNITS=ofg_acc` |
+| ofg_acc | full | 97868bf | 22,547 | 0 | 0 | +68.0 ps | +53.0 ps | +622.5 ps | +15.8 ps | pass | `make pnr PNR_UNITS=ofg_acc` |
 | ofg_trg | full | | | | | | | | | not laid out | `make pnr PNR_UNITS=ofg_trg` |
 | ofg_log | full | 42f2b00 | 6,517 | 0 | 0 | +538.3 ps | +13.9 ps | +807.9 ps | +10.4 ps | pass | `make pnr PNR_UNITS=ofg_log` |
 | ofg_mdl | full | | | | | | | | | not laid out | `make pnr PNR_UNITS=ofg_mdl` |
@@ -196,13 +196,13 @@ three cores with a peak of 4.8 GB. ofg_log was laid out on two cores with the
 earlier hold margin of 5 ps, and needed 124 hold buffers, all at inputs of its
 two register-file macros, which need 50 ps of hold.
 
-ofg_acc was laid out at full size on four cores and misses hold at the fast
-corner by 7.0 ps. The path runs from the input `cmp_acc_exit_leaf` to an
-address pin of a fakeram7_128x64 macro, which needs 50 ps of hold. The routed
-clock wire to the macro added 98 ps, and detailed routing took about 12 ps of
-the 5 ps margin that hold repair had left. The margin is now 20 ps, and the
-second attempt has not been run to its end. Its detailed routing took 1 hour
-48 minutes and 13.2 GB beside other jobs. An earlier attempt on ofg_trg was
+ofg_acc passes on its second attempt (six cores, 76 minutes, 13.9 GB). The
+first attempt, with the earlier 5 ps hold margin, missed hold at the fast
+corner by 7.0 ps from the input `cmp_acc_exit_leaf` to an address pin of a
+fakeram7_128x64 macro, which needs 50 ps of hold, because the routed clock
+wire to the macro added 98 ps and detailed routing took about 12 ps of the
+margin. With the 20 ps margin the worst fast-corner hold after routing is
++15.8 ps. An earlier attempt on ofg_trg was
 killed by signal 9 in detailed routing at about 11 GB beside other jobs.
 
 The first attempt on ofg_fsb (seven cores) was stopped in global routing,
