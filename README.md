@@ -174,12 +174,13 @@ each backed-out buffer ends one call of the repair early.
 
 The table gives every unit with the size it is laid out at, the commit it was
 laid out from and the figures of `syn/pnr/summary.py`. A unit with no figures
-has not been laid out to the end from its current RTL. The RTL of every
-figured unit is unchanged between its commit and this release.
+has not been laid out to the end from its current RTL. The RTL of ofg_rx,
+ofg_acc and ofg_log is unchanged between the commit named and the head of the
+repository. ofg_csr changed after its layout.
 
 | Unit | Size | Commit | Cells | Unrouted nets | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Result | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| ofg_rx | full | 94ad3db | 7,506 | 0 | 0 | +374.6 ps | +26.6 ps | +719.7 ps | +20.6 ps | pass | `make pnr PNR_UNITS=ofg_rx` |
+| ofg_rx | full | 4e2b4e9 | 7,497 | 0 | 0 | +311.0 ps | +27.8 ps | +695.8 ps | +22.5 ps | pass | `make pnr PNR_UNITS=ofg_rx` |
 | ofg_msg | `LANDINGS 1 TYPES 2` | | | | | | | | | not laid out | `make pnr PNR_UNITS=ofg_msg` |
 | ofg_ist | full | | | | | | | | | not laid out | `make pnr PNR_UNITS=ofg_ist` |
 | ofg_fsb | full | 456b5d0 | | | | | | | | first attempt stopped in global routing | `make pnr PNR_UNITS=ofg_fsb` |
@@ -188,11 +189,14 @@ figured unit is unchanged between its commit and this release.
 | ofg_trg | full | | | | | | | | | not laid out | `make pnr PNR_UNITS=ofg_trg` |
 | ofg_log | full | 42f2b00 | 6,517 | 0 | 0 | +538.3 ps | +13.9 ps | +807.9 ps | +10.4 ps | pass | `make pnr PNR_UNITS=ofg_log` |
 | ofg_mdl | full | | | | | | | | | not laid out | `make pnr PNR_UNITS=ofg_mdl` |
-| ofg_csr | full | 94ad3db | 38,651 | 0 | 0 | +573.1 ps | +22.1 ps | +869.8 ps | +19.5 ps | pass | `make pnr PNR_UNITS=ofg_csr` |
+| ofg_csr | full | 94ad3db | 38,651 | 0 | 0 | +573.1 ps | +22.1 ps | +869.8 ps | +19.5 ps | passed on 94ad3db, RTL changed since | `make pnr PNR_UNITS=ofg_csr` |
 
-ofg_rx, ofg_log and ofg_csr pass `make pnr`. ofg_csr took 93 minutes on five
-cores with a peak of 14.3 GB in detailed routing, and ofg_rx 24 minutes on
-three cores with a peak of 4.8 GB. ofg_log was laid out on two cores with the
+ofg_rx, ofg_acc and ofg_log pass `make pnr` on their current RTL. ofg_rx
+took 19 minutes on six cores with a peak of 5.2 GB, after its frame-end and
+check-order change. ofg_csr passed on commit 94ad3db (93 minutes on five
+cores, 14.3 GB in detailed routing), and its RTL has changed since, because a
+LOG_RD_INDEX write outside the ring is now refused, so it must be laid out
+again. ofg_log was laid out on two cores with the
 earlier hold margin of 5 ps, and needed 124 hold buffers, all at inputs of its
 two register-file macros, which need 50 ps of hold.
 
