@@ -133,7 +133,7 @@ which the trigger's `tvalid` rises.
 | Line and branch coverage per unit | 90 % of lines and branches | every unit met: lines 96.0 % (csr) to 100 %, branches 96.8 % (trg) to 100 %, over the 277 tests of every suite | `make coverage` |
 | Cover points of the verification plan | every point hit | 43 of 43 hit, the requirements' five corner cases included | `make coverage` |
 | Formal proofs at two trees of depth 2 and other small sizes | one epoch per message, early decisions that agree with the full score, at most σ + ρt triggers in any t cycles | 11 passed in 53 s in the CI run of the fourth row above: trg bucket bound, fsb, mdl, log FIFO, command queue FIFO and rx payload FIFO (depth 4) ownership and order, csr dispatch and credits, and the M37 equivalence unbounded; csr command order and urgent count bounded at depth 8; acc early decision bounded at depth 7; carry-save tree complete at 4 operands | `make formal` |
-| Synthesis of the full design, slow corner, 2.56 ns | 0 ps or more | 2,814,434 cells and 280 macros in 431,863 µm², worst setup +122.3 ps, no negative slack, worst hold +5.3 ps before layout; per-unit figures below | `make synth` |
+| Synthesis of the full design, slow corner, 2.56 ns | 0 ps or more | on commit 26fe47d: 2,814,434 cells and 280 macros in 431,863 µm², worst setup +122.3 ps, no negative slack, worst hold +5.3 ps before layout; rx, trg, mdl and csr have changed since and meet alone (`make synth SYNTH_TOP=<unit>`); per-unit figures below | `make synth` |
 | Gate-level simulation | netlist leaves reset from X with every control output known, passes one top-level test | every control output known in the 5,000 cycles after reset for all ten unit netlists of commit 94ad3db (ofg_cmp at two groups of eight lanes); top.test_smoke::test_smoke passes on ofg_top with the nine other unit netlists (352,103 cells) and ofg_cmp as RTL | `make gls` |
 
 `make pnr` runs the flow unit by unit from `syn/pnr/config.mk` and
@@ -246,8 +246,7 @@ when a section of the tool output is missing or cannot be read. A break that
 node-record arrays of 64 × 92 bits are the only such case, because every word
 is read in the same cycle.
 
-The table gives the figures of `make synth` on commit 26fe47d, whose RTL is
-that of this release. Elaboration and synthesis took 29 minutes and the
+The table gives the figures of `make synth` on commit 26fe47d. Elaboration and synthesis took 29 minutes and the
 timing in OpenSTA 12 minutes, 41 minutes in all, with a peak of 12.7 GB. OpenSTA needs that
 much free memory, and the kernel stopped it once in an earlier run when less
 was left beside other jobs.
@@ -276,6 +275,33 @@ register in the loader to one input register in each unit, with readies from
 flops. The second missed by 8.9 ps from the header decision in rx into msg,
 and the item word in rx is now chosen without that decision. The ready of the
 model commands to csr is now a flop as well.
+
+The RTL of ofg_rx, ofg_trg, ofg_mdl and ofg_csr has changed since commit
+26fe47d, and that of ofg_ist and ofg_msg is being changed, so the full-design
+table above is not yet that of the release. The table below gives
+`make synth SYNTH_TOP=<unit>` of each of the first four, before and after.
+It synthesizes the unit alone and times it at the slow corner against the
+unit port budgets of `syn/pnr/constraints.sdc`, so its entering figures are
+not comparable with those of the full-design table. Hold is reported only, as
+above. The 101 write-data pins of the ofg_trg register files are wired
+straight from its inputs, whose minimum delay of 20 ps falls short of the 50
+ps macro hold, so layout must repair them.
+
+| Unit | Commit | Cells | Macros | Area µm² | Setup inside | Setup entering | Hold | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| ofg_rx | 26fe47d | 7,449 | 8 fakeregfile_128x64 | 3,224 | +1,569.2 ps | +471.4 ps | +5.3 ps | `make synth SYNTH_TOP=ofg_rx` |
+| ofg_rx | 1e0b27b | 7,554 | 8 fakeregfile_128x64 | 3,239 | +1,636.5 ps | +373.3 ps | +5.3 ps | `make synth SYNTH_TOP=ofg_rx` |
+| ofg_trg | 26fe47d | 33,667 | 2 fakeregfile_128x64 | 4,995 | +1,548.6 ps | +902.9 ps | −13.8 ps | `make synth SYNTH_TOP=ofg_trg` |
+| ofg_trg | 1e0b27b | 32,946 | 2 fakeregfile_128x64 | 4,955 | +1,503.6 ps | +859.4 ps | −12.9 ps | `make synth SYNTH_TOP=ofg_trg` |
+| ofg_mdl | 26fe47d | 48,309 | none | 6,783 | +1,373.4 ps | +6.4 ps | +37.8 ps | `make synth SYNTH_TOP=ofg_mdl` |
+| ofg_mdl | 1e0b27b | 48,424 | none | 6,824 | +1,344.0 ps | +408.2 ps | +37.8 ps | `make synth SYNTH_TOP=ofg_mdl` |
+| ofg_csr | 26fe47d | 40,039 | none | 5,907 | +1,650.8 ps | +846.8 ps | +5.3 ps | `make synth SYNTH_TOP=ofg_csr` |
+| ofg_csr | 1e0b27b | 39,110 | none | 5,657 | +1,621.3 ps | +833.8 ps | +5.3 ps | `make synth SYNTH_TOP=ofg_csr` |
+
+The entering slack of ofg_mdl at 26fe47d (+6.4 ps) is the path from
+`msg_mdl_seq` to `mdl_msg_epoch`, which passes through both port budgets. Its
+switch is now decided by a borrow tree, and the epoch bits it flips are
+selected last.
 
 `make gls` runs outside CI, beside `make pnr`. Each unit is synthesized by the
 flow of `make synth` and simulated in Icarus 13 with the ASAP7 cell models of
