@@ -3,12 +3,13 @@
 # Build, lint, test and implementation targets
 # ============================================================================
 
-PYTHON     ?= python3
-BUILD      ?= build
-VENV       ?= build/venv
-TOP        := ofg_top
-INCDIR     := rtl/include
-SHIP_FLIST := rtl/ofg_top.f
+PYTHON      ?= python3
+BUILD       ?= build
+VENV        ?= build/venv
+TOP         := ofg_top
+INCDIR      := rtl/include
+SHIP_FLIST  := rtl/ofg_top.f
+MACRO_FLIST := rtl/ofg_macros_tb.f
 
 .PHONY: ci lint lint-verilator lint-slang test coverage formal swap elab mutants model synth pnr gls clean
 
@@ -18,12 +19,17 @@ ci:
 
 lint: lint-verilator lint-slang
 
+# The macro path is what synthesis maps and what the tests run. The plain
+# arrays are linted too, because synthesis still reads them for array sizes.
 lint-verilator:
+	verilator --lint-only -Wall -I$(INCDIR) -DOFG_SYN_MACROS -f $(SHIP_FLIST) -f $(MACRO_FLIST) \
+	  --top-module $(TOP)
 	verilator --lint-only -Wall -I$(INCDIR) -f $(SHIP_FLIST) --top-module $(TOP)
 
 lint-slang:
-	slang -I$(INCDIR) -f $(SHIP_FLIST) --top $(TOP) -Wextra -Werror \
-	  --error-limit 50 -q
+	slang -I$(INCDIR) -DOFG_SYN_MACROS -f $(SHIP_FLIST) -f $(MACRO_FLIST) --top $(TOP) \
+	  -Wextra -Werror --error-limit 50 -q
+	slang -I$(INCDIR) -f $(SHIP_FLIST) --top $(TOP) -Wextra -Werror --error-limit 50 -q
 
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/test

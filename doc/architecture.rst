@@ -33,7 +33,11 @@ the counters and the interrupts.
 Every unit is reset by the synchronized reset ``rst_sync_n``. Memories are
 placed only through ``ofg_ram_sp`` (one port) and ``ofg_ram_1r1w`` (one read
 and one write port). Both return read data in the cycle after the address, and
-a 1R1W read of the word being written returns the old word.
+a 1R1W read of the word being written returns the old word. The read data is
+valid in that cycle only. An array over 4,096 bits is tiled from ASAP7 macros,
+which give no read data after a cycle without a read or after a write cycle of
+a one-port macro, so a unit that needs a word later must read it again or
+register it.
 
 2. Units
 ========
@@ -302,6 +306,17 @@ a register. A pass that reads a slot the pass ahead will write spends one
 extra cycle, because the new EWMA is not ready in time to forward. Each derived
 select has its own quantizer memory. After reset ist walks both memories for
 4,096 cycles to clear them and is not ready during the walk.
+
+Every map word and quantizer word is used in the cycle after its read. In the
+cycle a pass waits in the state-read stage no pass issues and no move probes,
+so both read ports are free. The waiting pass reads its quantizer words again
+in that cycle, and a key pass or edit held behind it in the compare stage
+reads its two buckets again. The second read of a bucket meets the map writes
+as any read does. An edit write in the cycle before the wait is seen in the
+word and is also forwarded. The first write of a move can fall in the wait
+cycle, and then the held pass gets the bucket without the moved resident,
+which is harmless because the resident keeps its old entry until the second
+pass, which cannot issue in the wait cycle.
 
 A message looks its key up only in its key pass, and a later price or size
 pass reads the slot state at the slot kept in its record. An ``inst_map`` is

@@ -21,6 +21,15 @@ in a short test. Every unit carries a bound checker with concurrent
 assertions on its handshakes, queues and invariants, and assertions are on in
 every simulation.
 
+Every simulation builds the RAM wrappers with ``OFG_SYN_MACROS``, so the
+memories are tiled from macros exactly as synthesis tiles them, and the macro
+models of ``rtl/common/macros`` stand in for the platform's macros. After a
+cycle without a read, and after a write cycle of a one-port macro, a model
+drives X in four-state simulators and the inverse of its last read word on
+Verilator, so a design that uses a stale word fails its tests. The ist
+checker also asserts that every map and quantizer word used was read in the
+cycle before at the pass's own address, which holds with any memory model.
+
 The suites are given in the table. ``make test`` runs all of them.
 
 .. list-table::

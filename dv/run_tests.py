@@ -22,7 +22,11 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from suites import COCOTB_SUITES, PYTEST_SUITES, ROOT  # noqa: E402
 
+# Every build takes the macro path of the RAM wrappers, as synthesis does, with
+# the macro models of rtl/ofg_macros_tb.f. The models give no read data after
+# a cycle without a read, so a stale word fails here.
 VERILATOR_ARGS = [
+    "-DOFG_SYN_MACROS",
     "--assert",
     "-Wno-fatal",
     "--x-assign", "unique",
@@ -413,6 +417,14 @@ def main():
 
     global COVERAGE
     COVERAGE = args.coverage
+
+    # a suite name that matches nothing would run nothing and pass
+    names = [s["name"] for s in PYTEST_SUITES + COCOTB_SUITES]
+    if args.only is not None:
+        unknown = sorted(set(args.only) - set(names))
+        if unknown or not args.only:
+            parser.error(f"--only takes one or more of {' '.join(names)}, "
+                         f"not {' '.join(unknown) or 'an empty list'}")
 
     build_root = Path(args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)

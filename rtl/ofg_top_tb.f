@@ -1,4 +1,5 @@
 -f rtl/ofg_top.f
+-f rtl/ofg_macros_tb.f
 rtl/checkers/ofg_rx_chk.sv
 rtl/checkers/ofg_msg_chk.sv
 rtl/checkers/ofg_ist_chk.sv

@@ -2,7 +2,7 @@
 # elab.ys
 # Whole-design elaboration checks for make elab
 # ============================================================================
-read_slang -I rtl/include -f rtl/ofg_top.f --top ofg_top
+read_slang -DOFG_SYN_MACROS -I rtl/include -f rtl/ofg_top.f -f rtl/ofg_macros_tb.f --top ofg_top
 hierarchy -check -top ofg_top
 proc
 flatten

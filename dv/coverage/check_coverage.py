@@ -18,7 +18,8 @@ POINT_FILES = [ROOT / "dv" / "coverage" / "ofg_cover.sv"] + sorted(
     (ROOT / "rtl" / "checkers").glob("*.sv"))
 KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 TARGET = 90.0
-SKIPPED = ("rtl/checkers/",)
+# checkers and the macro models are not design
+SKIPPED = ("rtl/checkers/", "rtl/common/macros/")
 
 
 def known_issues():

@@ -303,7 +303,9 @@ def smoke(build, gate_units, timeout, options):
             sources += rtl_files(f"rtl/{unit}.f")
     if options.cell_models:
         sources += CELL_MODELS
-    sources += MACRO_MODELS
+
+    # RTL units take the macro path of the RAM wrappers, as in make test
+    sources += rtl_files("rtl/ofg_macros_tb.f")
 
     # Verilation of 330,000 cells is the memory peak of the run, so it runs on
     # fewer threads than the RTL builds, and the model can be split into smaller

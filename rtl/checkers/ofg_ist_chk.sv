@@ -47,8 +47,16 @@ module ofg_ist_chk (
     input logic        edit_state,
     input logic [11:0] edit_slot_q,
     input logic        issue_edit,
+    input logic        map_read,
+    input logic [31:0] map_key,
     input logic        s2_valid_q,
     input logic        s2_wasted_q,
+    input logic        s2_go,
+    input logic        s2_beat_q,
+    input logic        s2_bank_q,
+    input logic [35:0] s2_dfeat,
+    input logic [ 5:0] q_rd_en,
+    input logic [41:0] q_rd_addr,
     input logic        s3_valid_q,
     input logic        s3_reads_q,
     input logic [11:0] s3_slot_q,
@@ -317,6 +325,29 @@ module ofg_ist_chk (
   a_msg_key_held :
   assert property (@(posedge clk) disable iff (off)
       (msg_ist_key_valid && !ist_msg_ready) |=> msg_ist_key_valid);
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+  // The macros give no read data after a cycle without a read, so a map or
+  // quantizer word is used only in the cycle after a read of its own address.
+  wire map_use = s1_effective && (s1_edit_q || (s1_is_key_q && s1_lookup_q));
+  wire quant_use = s2_go && s2_beat_q;
+  logic [41:0] quant_addr;
+
+  always_comb begin
+    for (int d = 0; d < 6; d++) begin
+      quant_addr[d*7+:7] = {s2_bank_q, s2_dfeat[d*6+:6]};
+    end
+  end
+
+  a_map_word_read :
+  assert property (@(posedge clk) disable iff (off)
+      map_use |-> ($past(map_read) && !$past(u_map.probe_read) && ($past(map_key) == s1_key_q)));
+
+  a_quant_word_read :
+  assert property (@(posedge clk) disable iff (off)
+      quant_use |-> (($past(q_rd_en) == 6'h3f) && ($past(q_rd_addr) == quant_addr)));
 
   // ==========================================================================
   // Map edits against messages in flight

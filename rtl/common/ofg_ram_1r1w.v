@@ -36,7 +36,8 @@ module ofg_ram_1r1w #(
   reg [WIDTH-1:0] rd_data_q;
 
   // A read of the address being written returns the old word. Callers that
-  // need the new word forward it themselves.
+  // need the new word forward it themselves. Read data is valid only in the
+  // cycle after rd_en, because the macros promise nothing after an idle cycle.
   always @(posedge clk) begin
     if (rd_en) begin
       rd_data_q <= mem[rd_addr];

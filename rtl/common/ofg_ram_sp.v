@@ -33,7 +33,9 @@ module ofg_ram_sp #(
   reg [WIDTH-1:0] mem   [0:DEPTH-1];
   reg [WIDTH-1:0] rdata_q;
 
-  // read data holds until the next read; a write cycle returns no data
+  // Read data is valid only in the cycle after a read. The array here holds
+  // it longer, but the macros promise nothing after an idle or write cycle,
+  // so a caller that needs the word later must capture it.
   always @(posedge clk) begin
     if (en) begin
       if (we) begin

@@ -178,8 +178,8 @@ module ofg_ram_sp_macro #(
         assign row = 1'b0;
       end
 
-      // Move the row select only on a read so that the output holds through
-      // idle and write cycles, as the simulation wrapper does.
+      // The row select moves only on a read. The tiles promise no output after
+      // an idle or write cycle, so rdata is valid only in the cycle after a read.
       always @(posedge clk) begin
         if (en && !we) begin
           row_q <= row;

@@ -295,8 +295,13 @@ module ofg_ist (
   // ==========================================================================
   reg s1_valid_q;
   reg s1_more_q;
+  reg s1_edit_q;
+  reg s1_is_key_q;
+  reg [OFG_KEY_W-1:0] s1_key_q;
   reg s2_valid_q;
   reg s2_wasted_q;
+  reg s2_beat_q;
+  reg s2_bank_q;
 
   wire s1_effective = s1_valid_q && !s2_wasted_q;
 
@@ -315,10 +320,18 @@ module ofg_ist (
   // its key is chosen without the request decode, because the read address
   // drives many macros and the message inputs arrive late. An offered key
   // selects the address even when its bundle waits, and an edit does not
-  // issue in that cycle. A pass uses only the word read in its own issue
-  // cycle.
-  wire map_read = issue_ok && (key_offer || !queue_empty || edit_pending_q);
-  wire [OFG_KEY_W-1:0] map_key = !queue_empty ? head_key : key_offer ? msg_ist_key : edit_key_q;
+  // issue in that cycle.
+  //
+  // A pass uses the map word only in the cycle after its read, because the
+  // macros give no read data after a cycle without a read. A key pass or
+  // edit held in the compare stage by a wait reads its buckets again in the
+  // wait cycle, in which nothing issues and no move probes. The offered key
+  // takes the last select so that it passes a single mux.
+  wire map_again = s2_wasted_q && s1_valid_q && (s1_is_key_q || s1_edit_q);
+  wire key_direct = key_offer && queue_empty && !s2_wasted_q;
+  wire map_read = map_again || (issue_ok && (key_offer || !queue_empty || edit_pending_q));
+  wire [OFG_KEY_W-1:0] map_key = key_direct ? msg_ist_key :
+                                 map_again ? s1_key_q : !queue_empty ? head_key : edit_key_q;
 
   // A move probes the map in a cycle whose read no key pass or edit can use.
   // A price or size pass at the queue head ignores the word it reads.
@@ -328,13 +341,10 @@ module ofg_ist (
   // ==========================================================================
   // Compare stage
   // ==========================================================================
-  reg                 s1_edit_q;
-  reg                 s1_is_key_q;
   reg                 s1_lookup_q;
   reg                 s1_beat_q;
   reg                 s1_update_q;
   reg [OFG_CTX_W-1:0] s1_ctx_q;
-  reg [OFG_KEY_W-1:0] s1_key_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -422,14 +432,19 @@ module ofg_ist (
   wire s1_hazard = s1_is_key_q && !s1_edit_q ? (s1_lookup_q && map_hazard) :
                    (s1_needs_state && hazard_valid && (s1_slot == s2_slot_q));
 
-  // quantizer reads, one table per derived select
-  wire [OFG_DERIVED-1:0] q_rd_en = {OFG_DERIVED{s1_effective && s1_beat_q}};
+  // Quantizer reads, one table per derived select. A beat pass that waits
+  // in the state-read stage reads its tables again in the wait cycle,
+  // because it takes the words in the cycle it leaves that stage.
+  wire q_again = s2_wasted_q && s2_beat_q;
+  wire q_bank = q_again ? s2_bank_q : s1_bank;
+  wire [DFEAT_W-1:0] q_dfeat = q_again ? s2_dfeat : s1_dfeat;
+  wire [OFG_DERIVED-1:0] q_rd_en = {OFG_DERIVED{(s1_effective && s1_beat_q) || q_again}};
   reg [OFG_DERIVED*QADDR_W-1:0] q_rd_addr;
   integer qi;
 
   always @(*) begin
     for (qi = 0; qi < OFG_DERIVED; qi = qi + 1) begin
-      q_rd_addr[qi*QADDR_W+:QADDR_W] = {s1_bank, s1_dfeat[qi*OFG_FEAT_ID_W+:OFG_FEAT_ID_W]};
+      q_rd_addr[qi*QADDR_W+:QADDR_W] = {q_bank, q_dfeat[qi*OFG_FEAT_ID_W+:OFG_FEAT_ID_W]};
     end
   end
 
@@ -439,11 +454,9 @@ module ofg_ist (
   reg                  s2_edit_q;
   reg                  s2_is_key_q;
   reg                  s2_needs_state_q;
-  reg                  s2_beat_q;
   reg [ OFG_CTX_W-1:0] s2_ctx_q;
   reg                  s2_has_price_q;
   reg                  s2_has_size_q;
-  reg                  s2_bank_q;
   reg [OFG_RGRP_W-1:0] s2_edit_group_q;
   reg                  s2_edit_enable_q;
   reg                  s2_edit_reset_q;

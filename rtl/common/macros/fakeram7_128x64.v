@@ -1,6 +1,6 @@
 // ============================================================================
 // fakeram7_128x64.v
-// Simulation model of the ASAP7 fakeram7_128x64 macro
+// Simulation-only model of the ASAP7 fakeram7_128x64 macro
 // ============================================================================
 
 module fakeram7_128x64 (
@@ -12,16 +12,26 @@ module fakeram7_128x64 (
     output reg  [63:0] rd_out
 );
 
-  reg [63:0] mem[0:127];
+  reg [63:0] mem   [0:127];
+  reg [63:0] read_q;
 
-  // The output is taken to hold until the next read, write cycles included.
+  // No output is promised after an idle or write cycle, so the model
+  // drives X there, or under two-state Verilator the inverse of the last word
+  // read, to make any use of a stale word fail.
   always @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
-      end
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+
+    if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+      read_q <= mem[addr_in];
+    end else begin
+`ifdef VERILATOR
+      rd_out <= ~read_q;
+`else
+      rd_out <= {64{1'bx}};
+`endif
     end
   end
 

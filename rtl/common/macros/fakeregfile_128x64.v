@@ -1,6 +1,6 @@
 // ============================================================================
 // fakeregfile_128x64.v
-// Simulation model of the ASAP7 fakeregfile_128x64 macro
+// Simulation-only model of the ASAP7 fakeregfile_128x64 macro
 // ============================================================================
 
 module fakeregfile_128x64 (
@@ -16,12 +16,22 @@ module fakeregfile_128x64 (
 );
 
   reg     [63:0] mem       [0:127];
+  reg     [63:0] read_q;
   integer        bit_index;
 
-  // read port
+  // No output is promised after a cycle without a read, so the model drives
+  // X there, or under two-state Verilator the inverse of the last word read,
+  // to make any use of a stale word fail.
   always @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
+      read_q    <= mem[raddr_in];
+    end else begin
+`ifdef VERILATOR
+      rdata_out <= ~read_q;
+`else
+      rdata_out <= {64{1'bx}};
+`endif
     end
   end
 
