@@ -333,6 +333,7 @@ module ofg_msg (
   wire                   eof_ok;
   wire                   cut_valid;
   wire [ OFG_GPOS_W-1:0] cut_end;
+  wire [            3:0] cut_step;
   wire                   ev_zero;
   wire                   ev_datagram;
 
@@ -383,6 +384,7 @@ module ofg_msg (
       .eof_ok       (eof_ok),
       .cut_valid    (cut_valid),
       .cut_end      (cut_end),
+      .cut_step     (cut_step),
       .hold_valid   (hold_valid),
       .hold_word    (hold_word),
       .ev_zero      (ev_zero),
@@ -405,6 +407,9 @@ module ofg_msg (
   wire [             P_W-1:0] cur_p;
   wire [             P_W-1:0] cur_pend;
   wire [       ROW_PTR_W-1:0] cur_rb;
+  wire [       ROW_PTR_W-1:0] cur_row;
+  wire [                 2:0] cur_row_n;
+  wire [                 2:0] cur_lane_n;
   wire [          ROWS_W-1:0] cur_rows;
   wire [ OFG_TPL_COUNT_W-1:0] cur_landed;
   wire [     OFG_FRAME_W-1:0] cur_frame;
@@ -444,6 +449,7 @@ module ofg_msg (
       .eof_word      (frame_word),
       .cut_valid     (cut_valid),
       .cut_end       (cut_end),
+      .cut_step      (cut_step),
       .info_count    (info_count),
       .info_start    (info_start),
       .rd_addr0      (rd_addr0),
@@ -468,6 +474,9 @@ module ofg_msg (
       .cur_p         (cur_p),
       .cur_pend      (cur_pend),
       .cur_rb        (cur_rb),
+      .cur_row       (cur_row),
+      .cur_row_n     (cur_row_n),
+      .cur_lane_n    (cur_lane_n),
       .cur_rows      (cur_rows),
       .cur_landed    (cur_landed),
       .cur_frame     (cur_frame),
@@ -536,6 +545,9 @@ module ofg_msg (
       .cur_p      (cur_p),
       .cur_pend   (cur_pend),
       .cur_rb     (cur_rb),
+      .cur_row    (cur_row),
+      .cur_row_n  (cur_row_n),
+      .cur_lane_n (cur_lane_n),
       .cur_rows   (cur_rows),
       .cur_landed (cur_landed),
       .cur_word   (cur_word),

@@ -48,6 +48,7 @@ module ofg_msg_frame (
     eof_ok,
     cut_valid,
     cut_end,
+    cut_step,
     hold_valid,
     hold_word,
     ev_zero,
@@ -132,6 +133,7 @@ module ofg_msg_frame (
   // datagram end for records already made
   output wire cut_valid;
   output wire [OFG_GPOS_W-1:0] cut_end;
+  output wire [3:0] cut_step;
 
   // body start still needed while the type byte is awaited
   output wire hold_valid;
@@ -208,6 +210,54 @@ module ofg_msg_frame (
     end
   endfunction
 
+  // (base + add) mod 2^17 > (limit + step) mod 2^17, for a late add and
+  // step. The caller gives late = base + ~limit + add in 19 bits and the
+  // carry out of base + add. Both wraps are resolved beside the one late
+  // sum, so no compare waits on a second adder.
+  function automatic sum_past;
+    input [REL_W+1:0] late;
+    input base_wrap;
+    input [REL_W-1:0] limit;
+    input [3:0] step;
+    reg limit_wrap;
+    reg [1:0] turns;
+    begin
+      limit_wrap = (&limit[REL_W-1:4]) && (({1'b0, limit[3:0]} + {1'b0, step}) > 5'd15);
+      turns      = 2'd1 + {1'b0, base_wrap} - {1'b0, limit_wrap};
+      sum_past   = (late[REL_W+1:4] > {turns, 13'd0}) ||
+                   ((late[REL_W+1:4] == {turns, 13'd0}) && (late[3:0] >= step));
+    end
+  endfunction
+
+  // in_word of (base + add) mod 2^17 for a late add
+  function automatic sum_in_word;
+    input [REL_W-1:0] base;
+    input [15:0] add;
+    input [REL_W-4:0] word;
+    input [3:0] bytes;
+    reg [REL_W-1:0] rel;
+    reg [3:0] low;
+    reg same_carry;
+    reg same_plain;
+    begin
+      rel         = base - {word, 3'd0};
+      low         = {1'b0, rel[2:0]} + {1'b0, add[2:0]};
+      same_carry  = {1'b0, add[15:3]} == ~rel[REL_W-1:3];
+      same_plain  = {1'b0, add[15:3]} == (~rel[REL_W-1:3] + 14'd1);
+      sum_in_word = (low[3] ? same_carry : same_plain) && ({1'b0, low[2:0]} < bytes);
+    end
+  endfunction
+
+  // (at - (word start + step)) mod 2^15 lies in 1 .. 2^14-1, from gap = at - word start
+  function automatic gap_past;
+    input [OFG_GPOS_W-1:0] gap;
+    input [3:0] step;
+    begin
+      gap_past = ((gap[OFG_GPOS_W-1:4] != 11'd0) || (gap[3:0] > step)) &&
+                 (!gap[OFG_GPOS_W-1] || ((gap[OFG_GPOS_W-2:4] == 10'd0) && (gap[3:0] < step)));
+    end
+  endfunction
+
   wire [REL_W-1:0] word_end = dpos_q + {13'd0, word_bytes};
   wire [OFG_GPOS_W-1:0] word_gpos = {word_q, 3'd0};
   wire end_item = cq_valid && cq_end && (cq_at == word_q);
@@ -247,12 +297,106 @@ module ofg_msg_frame (
   // taken from a nine-byte window with that lane at index 0.
   wire [71:0] window = {word_data, prev_q};
   wire [3:0] prefix_index = prefix_q[3:0] - dpos_q[3:0] + 4'd1;
-  wire [7:0] length_hi = window[{prefix_index, 3'd0}+:8];
-  wire [7:0] length_lo = window[{prefix_index+4'd1, 3'd0}+:8];
+  wire [3:0] prefix_next = prefix_index + 4'd1;
+
+  // The byte picks are decoded from registers and kept, so the late word
+  // passes only the last AND-OR.
+  (* keep *) wire [8:0] hi_pick;
+  (* keep *) wire [8:0] lo_pick;
+  reg [7:0] length_hi;
+  reg [7:0] length_lo;
+  integer lane;
+
+  genvar pick;
+  generate
+    for (pick = 0; pick < 9; pick = pick + 1) begin : g_pick
+      assign hi_pick[pick] = prefix_index == pick;
+      assign lo_pick[pick] = prefix_next == pick;
+    end
+  endgenerate
+
+  always @(*) begin
+    length_hi = 8'd0;
+    length_lo = 8'd0;
+    for (lane = 0; lane < 9; lane = lane + 1) begin
+      length_hi = length_hi | (window[8*lane+:8] & {8{hi_pick[lane]}});
+      length_lo = length_lo | (window[8*lane+:8] & {8{lo_pick[lane]}});
+    end
+  end
   wire [15:0] parsed_len = {length_hi, length_lo};
   wire prefix_here = in_word(prefix_q + 1'b1, dpos_q[REL_W-1:3], word_bytes);
   wire [REL_W-1:0] parsed_body = prefix_q + 17'd2;
-  wire [REL_W-1:0] parsed_end = parsed_body + {1'b0, parsed_len};
+
+  // ==========================================================================
+  // Sums with the parsed length
+  // ==========================================================================
+  // parsed_len arrives late, so each sum with it takes a registered operand
+  // and is built as a Sklansky carry tree. The tree nodes are kept because
+  // the mapper would otherwise turn them into a carry chain.
+  localparam integer LEN_SUMS = 5;
+  localparam integer LEN_SUM_W = REL_W + 2;
+  localparam integer LEN_SUM_LEVELS = 5;
+
+  wire [REL_W-1:0] parsed_after = prefix_q + 17'd3;
+  wire [REL_W-1:0] parsed_type_base = parsed_body + 17'd2 + type_off;
+  wire [OFG_GPOS_W-1:0] parsed_epos_base = stream_pos(parsed_body[OFG_GPOS_W-1:0], base_q);
+  wire [REL_W-1:0] held_type_pos = end_q + 17'd2 + type_off;
+  wire [OFG_GPOS_W-1:0] held_epos = stream_pos(end_q[OFG_GPOS_W-1:0], base_q);
+
+  // registered operands
+  wire [LEN_SUMS*LEN_SUM_W-1:0] sum_base = {
+    {4'd0, parsed_epos_base},
+    {2'd0, parsed_type_base},
+    {2'd0, parsed_body} + {2'd0, ~length},
+    {2'd0, parsed_body} + {2'd0, ~dpos_q},
+    {2'd0, parsed_body}
+  };
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LEN_SUMS*LEN_SUM_W-1:0] sum_len;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar sum;
+  genvar level;
+  genvar at;
+  generate
+    for (sum = 0; sum < LEN_SUMS; sum = sum + 1) begin : g_sum
+      wire [LEN_SUM_W-1:0] early = sum_base[LEN_SUM_W*sum+:LEN_SUM_W];
+      wire [LEN_SUM_W-1:0] late = {3'd0, parsed_len};
+      /* verilator lint_off UNUSEDSIGNAL */
+      (* keep *) wire [(LEN_SUM_LEVELS+1)*LEN_SUM_W-1:0] carry_gen;
+      (* keep *) wire [(LEN_SUM_LEVELS+1)*LEN_SUM_W-1:0] carry_prop;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign carry_gen[LEN_SUM_W-1:0]  = early & late;
+      assign carry_prop[LEN_SUM_W-1:0] = early ^ late;
+
+      for (level = 1; level <= LEN_SUM_LEVELS; level = level + 1) begin : g_level
+        for (at = 0; at < LEN_SUM_W; at = at + 1) begin : g_node
+          localparam integer HERE = LEN_SUM_W * level + at;
+          localparam integer PREV = LEN_SUM_W * (level - 1) + at;
+          localparam integer FROM = LEN_SUM_W * (level - 1) + ((at >> (level - 1)) << (level - 1)) - 1;
+          if (((at >> (level - 1)) % 2) == 1) begin : g_join
+            assign carry_gen[HERE]  = carry_gen[PREV] | (carry_prop[PREV] & carry_gen[FROM]);
+            assign carry_prop[HERE] = carry_prop[PREV] & carry_prop[FROM];
+          end else begin : g_pass
+            assign carry_gen[HERE]  = carry_gen[PREV];
+            assign carry_prop[HERE] = carry_prop[PREV];
+          end
+        end
+      end
+
+      assign sum_len[LEN_SUM_W*sum+:LEN_SUM_W] = carry_prop[LEN_SUM_W-1:0] ^
+                                         {carry_gen[LEN_SUM_W*LEN_SUM_LEVELS+:LEN_SUM_W-1], 1'b0};
+    end
+  endgenerate
+
+  wire [REL_W-1:0] parsed_end = sum_len[REL_W-1:0];
+  wire parsed_wrap = sum_len[REL_W];
+  wire [REL_W+1:0] parsed_dpos_late = sum_len[LEN_SUM_W+:LEN_SUM_W];
+  wire [REL_W+1:0] parsed_length_late = sum_len[2*LEN_SUM_W+:LEN_SUM_W];
+  wire [REL_W-1:0] parsed_type_pos = sum_len[3*LEN_SUM_W+:REL_W];
+  wire [OFG_GPOS_W-1:0] parsed_epos = sum_len[4*LEN_SUM_W+:OFG_GPOS_W];
+  wire parsed_over = sum_past(parsed_length_late, parsed_wrap, length, 4'd0);
 
   // ==========================================================================
   // Type byte
@@ -296,7 +440,6 @@ module ofg_msg_frame (
   reg make_over;
   reg [OFG_GPOS_W-1:0] make_body;
   reg [REL_W-1:0] make_end;
-  reg [15:0] make_len;
   reg advance;
   reg [2:0] phase_next;
 
@@ -306,7 +449,6 @@ module ofg_msg_frame (
     make_over  = 1'b0;
     make_body  = parsed_body[OFG_GPOS_W-1:0];
     make_end   = parsed_end;
-    make_len   = parsed_len;
     advance    = 1'b0;
     phase_next = phase_q;
     if (word_go) begin
@@ -320,8 +462,8 @@ module ofg_msg_frame (
           end else if (parsed_short || type_here) begin
             make       = rec_free;
             make_short = parsed_short;
-            make_over  = parsed_end > length;
-            advance    = rec_free && !in_word(parsed_end + 1'b1, dpos_q[REL_W-1:3], word_bytes);
+            make_over  = parsed_over;
+            advance    = rec_free && !sum_in_word(parsed_after, parsed_len, dpos_q[REL_W-1:3], word_bytes);
           end else begin
             phase_next = PH_TYPE;
             advance    = 1'b1;
@@ -330,7 +472,6 @@ module ofg_msg_frame (
         PH_TYPE: begin
           make_body = body_q;
           make_end  = end_q;
-          make_len  = mlen_q;
           make_over = over_q;
           if (type_here) begin
             make       = rec_free;
@@ -356,7 +497,6 @@ module ofg_msg_frame (
   wire make_short_any = make_short || make_cut;
   wire [OFG_GPOS_W-1:0] make_body_any = make_cut ? body_q : make_body;
   wire [REL_W-1:0] make_end_any = make_cut ? end_q : make_end;
-  wire [15:0] make_len_any = make_cut ? mlen_q : make_len;
 
   // ==========================================================================
   // Datagram end
@@ -364,26 +504,41 @@ module ofg_msg_frame (
   wire [OFG_GPOS_W-1:0] final_gpos = word_gpos + (word_final ? {11'd0, word_bytes} : 15'd0);
   assign cut_valid = word_final || end_early;
   assign cut_end   = final_gpos;
+  assign cut_step  = word_final ? word_bytes : 4'd0;
+
+  // The held message and the parsed one are compared with the datagram end
+  // apart, and the late phase decision picks one.
+  wire held_end = (phase_q == PH_TYPE) && (word_go || make_cut);
+  wire [REL_W+1:0] held_dpos_late = {2'd0, end_q} + {2'd0, ~dpos_q};
+  wire held_past = sum_past(held_dpos_late, 1'b0, dpos_q, cut_step);
+  wire parsed_past = sum_past(parsed_dpos_late, parsed_wrap, dpos_q, cut_step);
 
   wire [OFG_GPOS_W-1:0] make_bpos = stream_pos(make_body_any, base_q);
-  wire [OFG_GPOS_W-1:0] make_epos_full = stream_pos(make_end_any[OFG_GPOS_W-1:0], base_q);
-  wire make_cut_now = cut_valid && (make_end_any > (word_final ? word_end : dpos_q));
+  wire [OFG_GPOS_W-1:0] make_epos_full = held_end ? held_epos : parsed_epos;
+  wire make_cut_now = cut_valid && (held_end ? held_past : parsed_past);
 
   // record held across a datagram end is shortened to it
-  wire [OFG_GPOS_W-1:0] rec_past = rec_epos - cut_end;
-  wire rec_cut_now = cut_valid && !rec_past[OFG_GPOS_W-1] && (rec_past != {OFG_GPOS_W{1'b0}});
+  wire rec_cut_now = cut_valid && gap_past(rec_epos - word_gpos, cut_step);
 
   // ==========================================================================
   // Extent check per bank
   // ==========================================================================
+  // Every type's extent is compared with both lengths, and the late type
+  // and phase pick the result.
+  reg [TABLES-1:0] fits_held;
+  reg [TABLES-1:0] fits_parsed;
   reg [1:0] fits;
-  reg [NEED_W-1:0] need;
+  reg [OFG_TYPE_W:0] need_at;
   integer c;
 
   always @(*) begin
+    for (c = 0; c < TABLES; c = c + 1) begin
+      fits_held[c]   = info_need[NEED_W*c+:NEED_W] <= {1'b0, mlen_q};
+      fits_parsed[c] = info_need[NEED_W*c+:NEED_W] <= {1'b0, parsed_len};
+    end
     for (c = 0; c < 2; c = c + 1) begin
-      need    = info_need[NEED_W*TYPES*c+NEED_W*hit_type[c]+:NEED_W];
-      fits[c] = need <= {1'b0, make_len_any};
+      need_at = TYPES[OFG_TYPE_W:0] * c[OFG_TYPE_W:0] + {1'b0, hit_type[c]};
+      fits[c] = held_end ? fits_held[need_at] : fits_parsed[need_at];
     end
   end
 
@@ -476,7 +631,7 @@ module ofg_msg_frame (
       if (make_any) begin
         phase_q    <= PH_PREFIX;
         prefix_q   <= next_prefix;
-        type_pos_q <= next_prefix + 17'd2 + type_off;
+        type_pos_q <= held_end ? held_type_pos : parsed_type_pos;
         count_q    <= (header_q ? {OFG_SEQ_W{1'b0}} : count_q) + 1'b1;
       end
 

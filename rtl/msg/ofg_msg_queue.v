@@ -27,6 +27,7 @@ module ofg_msg_queue (
     eof_word,
     cut_valid,
     cut_end,
+    cut_step,
     info_count,
     info_start,
     rd_addr0,
@@ -51,6 +52,9 @@ module ofg_msg_queue (
     cur_p,
     cur_pend,
     cur_rb,
+    cur_row,
+    cur_row_n,
+    cur_lane_n,
     cur_rows,
     cur_landed,
     cur_frame,
@@ -116,6 +120,7 @@ module ofg_msg_queue (
   // datagram end
   input wire cut_valid;
   input wire [OFG_GPOS_W-1:0] cut_end;
+  input wire [3:0] cut_step;
 
   // tables
   input wire [TABLES*OFG_TPL_COUNT_W-1:0] info_count;
@@ -146,6 +151,9 @@ module ofg_msg_queue (
   output reg [P_W-1:0] cur_p;
   output reg [P_W-1:0] cur_pend;
   output reg [ROW_PTR_W-1:0] cur_rb;
+  output reg [ROW_PTR_W-1:0] cur_row;
+  output reg [2:0] cur_row_n;
+  output reg [2:0] cur_lane_n;
   output reg [ROWS_W-1:0] cur_rows;
   output reg [OFG_TPL_COUNT_W-1:0] cur_landed;
   output reg [OFG_FRAME_W-1:0] cur_frame;
@@ -212,7 +220,13 @@ module ofg_msg_queue (
   end
 
   wire normal = class_sel == CL_NORMAL;
-  wire [ROWS_W-1:0] rows_sel = normal ? row_count(count_sel, start_sel[2:0]) : {ROWS_W{1'b0}};
+
+  // rows per bank from the record, so the late bank only selects
+  wire normal0 = !rec_short && rec_hit[0] && !rec_over && rec_fits[0];
+  wire normal1 = !rec_short && rec_hit[1] && !rec_over && rec_fits[1];
+  wire [ROWS_W-1:0] rows_normal0 = normal0 ? row_count(count0, start0[2:0]) : {ROWS_W{1'b0}};
+  wire [ROWS_W-1:0] rows_normal1 = normal1 ? row_count(count1, start1[2:0]) : {ROWS_W{1'b0}};
+  wire [ROWS_W-1:0] rows_sel = !mdl_bank_valid ? {ROWS_W{1'b0}} : mdl_bank ? rows_normal1 : rows_normal0;
   wire [P_W-1:0] p_first = {3'd0, start_sel[2:0]};
   wire [P_W-1:0] p_end = normal ? p_first + count_sel : p_first;
 
@@ -252,16 +266,30 @@ module ofg_msg_queue (
   localparam integer R_WORD = R_OK + 1;
   localparam integer R_W = R_WORD + OFG_GWORD_W;
 
-  // a record past the datagram end is shortened to it
+  // (at - (word start + step)) mod 2^15 lies in 1 .. 2^14-1, from gap = at - word start
+  function automatic gap_past;
+    input [OFG_GPOS_W-1:0] gap;
+    input [3:0] step;
+    begin
+      gap_past = ((gap[OFG_GPOS_W-1:4] != 11'd0) || (gap[3:0] > step)) &&
+                 (!gap[OFG_GPOS_W-1] || ((gap[OFG_GPOS_W-2:4] == 10'd0) && (gap[3:0] < step)));
+    end
+  endfunction
+
+  // A record past the datagram end is shortened to it. The datagram end is
+  // the framer's word start plus a late byte count, so the distance to the
+  // word start is taken first and only the count is compared late.
+  wire [OFG_GPOS_W-1:0] cut_word = {eof_word, 3'd0};
+
   function automatic [R_W-1:0] shorten;
     input [R_W-1:0] record;
     input apply;
     input [OFG_GPOS_W-1:0] limit;
-    reg [OFG_GPOS_W-1:0] past;
+    input [OFG_GPOS_W-1:0] word;
+    input [3:0] step;
     begin
       shorten = record;
-      past = record[R_EPOS+:OFG_GPOS_W] - limit;
-      if (apply && !record[R_EOF] && !past[OFG_GPOS_W-1] && (past != {OFG_GPOS_W{1'b0}})) begin
+      if (apply && !record[R_EOF] && gap_past(record[R_EPOS+:OFG_GPOS_W] - word, step)) begin
         shorten[R_EPOS+:OFG_GPOS_W] = limit;
         shorten[R_CUT] = 1'b1;
       end
@@ -290,7 +318,7 @@ module ofg_msg_queue (
       push_record[R_ROWS+:ROWS_W] = rows_sel;
       push_record[R_WORD+:OFG_GWORD_W] = rec_bpos[OFG_GPOS_W-1:3];
     end
-    push_record = shorten(push_record, cut_valid, cut_end);
+    push_record = shorten(push_record, cut_valid, cut_end, cut_word, cut_step);
   end
 
   // ==========================================================================
@@ -306,7 +334,9 @@ module ofg_msg_queue (
   wire take_push = cur_free && mq_empty && push;
   wire mq_push = push && !take_push;
   wire [R_W-1:0] head_record = mq_q[mq_head_q];
-  wire [R_W-1:0] next_record = shorten(take_head ? head_record : push_record, cut_valid, cut_end);
+  // push_record is already shortened, and a second shorten leaves it as is
+  wire [R_W-1:0] head_short = shorten(head_record, cut_valid, cut_end, cut_word, cut_step);
+  wire [R_W-1:0] next_record = take_head ? head_short : push_record;
 
   assign head_valid = !mq_empty;
   assign head_word  = head_record[R_WORD+:OFG_GWORD_W];
@@ -334,14 +364,32 @@ module ofg_msg_queue (
       if (mq_push && (mq_tail_q == q[MQ_W-1:0])) begin
         mq_q[q] <= push_record;
       end else begin
-        mq_q[q] <= shorten(mq_q[q], cut_valid, cut_end);
+        mq_q[q] <= shorten(mq_q[q], cut_valid, cut_end, cut_word, cut_step);
       end
     end
   end
 
-  wire [OFG_GPOS_W-1:0] cur_past = cur_epos - cut_end;
-  wire cur_short = cut_valid && !cur_eof && !cur_past[OFG_GPOS_W-1] &&
-                   (cur_past != {OFG_GPOS_W{1'b0}});
+  wire cur_short = cut_valid && !cur_eof && gap_past(cur_epos - cut_word, cut_step);
+
+  // row of entry cur_p, with inverted copies for the feature id select
+  wire [ROW_PTR_W-1:0] next_row = next_record[R_RB+:ROW_PTR_W] + {1'b0, next_record[R_P+3+:3]};
+  wire [ROW_PTR_W-1:0] walk_row = cur_rb + {1'b0, walk_p[5:3]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_row    <= {ROW_PTR_W{1'b0}};
+      cur_row_n  <= 3'b111;
+      cur_lane_n <= 3'b111;
+    end else if (cur_free) begin
+      cur_row    <= next_row;
+      cur_row_n  <= ~next_row[2:0];
+      cur_lane_n <= ~next_record[R_P+:3];
+    end else if (walk_step) begin
+      cur_row    <= walk_row;
+      cur_row_n  <= ~walk_row[2:0];
+      cur_lane_n <= ~walk_p[2:0];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -419,19 +467,25 @@ module ofg_msg_queue (
   wire [1:0] early_row1 = new_valid ? info_start[START_W*TYPES+START_W*new_type1+3+:2] : start1[4:3];
   wire early_read = !job_busy && !fast_more && (new_valid || (rec_valid && !rec_fire));
 
+  // The job and waiting record addresses come from registers. A record
+  // made this cycle and a fast start arrive late, so they select last.
+  wire [RAM_ADDR_W-1:0] job_addr = {job_type_q[job_head_q], job_row_q[job_head_q]};
+  wire [RAM_ADDR_W-1:0] wait_addr0 = job_busy ? job_addr : {rec_type0, start0[4:3]};
+  wire [RAM_ADDR_W-1:0] wait_addr1 = job_busy ? job_addr : {rec_type1, start1[4:3]};
+  wire [RAM_ADDR_W-1:0] fast_addr0 = {rec_type0, start0[4:3] + 2'd1};
+  wire [RAM_ADDR_W-1:0] fast_addr1 = {rec_type1, start1[4:3] + 2'd1};
+  wire new_read = new_valid && !job_busy && !fast_more;
+
   always @(*) begin
-    if (job_busy) begin
-      rd_addr0 = {job_type_q[job_head_q], job_row_q[job_head_q]};
-      rd_addr1 = {job_type_q[job_head_q], job_row_q[job_head_q]};
-    end else if (fast_more) begin
-      rd_addr0 = {rec_type0, start0[4:3] + 2'd1};
-      rd_addr1 = {rec_type1, start1[4:3] + 2'd1};
-    end else if (new_valid) begin
+    if (new_read) begin
       rd_addr0 = {new_type0, early_row0};
       rd_addr1 = {new_type1, early_row1};
+    end else if (fast_more) begin
+      rd_addr0 = fast_addr0;
+      rd_addr1 = fast_addr1;
     end else begin
-      rd_addr0 = {rec_type0, early_row0};
-      rd_addr1 = {rec_type1, early_row1};
+      rd_addr0 = wait_addr0;
+      rd_addr1 = wait_addr1;
     end
   end
 

@@ -16,6 +16,9 @@ module ofg_msg_walk (
     cur_p,
     cur_pend,
     cur_rb,
+    cur_row,
+    cur_row_n,
+    cur_lane_n,
     cur_rows,
     cur_landed,
     cur_word,
@@ -89,6 +92,9 @@ module ofg_msg_walk (
   input wire [P_W-1:0] cur_p;
   input wire [P_W-1:0] cur_pend;
   input wire [ROW_PTR_W-1:0] cur_rb;
+  input wire [ROW_PTR_W-1:0] cur_row;
+  input wire [2:0] cur_row_n;
+  input wire [2:0] cur_lane_n;
   input wire [ROWS_W-1:0] cur_rows;
   input wire [OFG_TPL_COUNT_W-1:0] cur_landed;
   input wire [OFG_GWORD_W-1:0] cur_word;
@@ -191,7 +197,7 @@ module ofg_msg_walk (
   // Slot s holds list entry p + s, taken from the row holding entry p and
   // the row after it.
   wire normal = cur_valid && !cur_eof && (cur_class == CL_NORMAL);
-  wire [ROW_PTR_W-1:0] row_a = cur_rb + {1'b0, cur_p[5:3]};
+  wire [ROW_PTR_W-1:0] row_a = cur_row;
   wire [ROW_PTR_W-1:0] row_b = row_a + 1'b1;
   wire present_a = row_present(row_a, row_written);
   wire present_b = row_present(row_b, row_written);
@@ -209,11 +215,16 @@ module ofg_msg_walk (
   reg [SLOTS-1:0] taken;
   reg [SLOTS-1:0] lands;
   reg [3:0] index;
+  reg [OFG_GWORD_W-1:0] slot_ahead;
   reg chain;
   integer s;
 
+  // The word count arrives late, so everything else is settled first and
+  // kept apart for synthesis, which leaves the count to the last gates.
+  (* keep *) reg [SLOTS-1:0] settled;
+  (* keep *) reg [SLOTS-1:0] waiting;
+
   always @(*) begin
-    chain = 1'b1;
     for (s = 0; s < SLOTS; s = s + 1) begin
       index = {1'b0, cur_p[2:0]} + s[3:0];
       entry[s] = pair[OFG_LIST_W*index+:OFG_LIST_W];
@@ -221,8 +232,18 @@ module ofg_msg_walk (
       valid[s] = ({1'b0, s[P_W-1:0]} < {1'b0, remain}) && (index[3] ? present_b : present_a);
       field[s] = !entry[s][OFG_LIST_CONST_BIT];
       beyond[s] = cur_cut && field[s] && !lies_before(gpos[s], cur_epos);
-      ready[s] = valid[s] &&
-          (!field[s] || (!beyond[s] && arrived(gpos[s], avail_word, avail_valid, avail_bytes)));
+      slot_ahead = avail_word - gpos[s][OFG_GPOS_W-1:3];
+      settled[s] = valid[s] && (!field[s] ||
+          (!beyond[s] && (slot_ahead != {OFG_GWORD_W{1'b0}}) && !slot_ahead[OFG_GWORD_W-1]));
+      waiting[s] = valid[s] && field[s] && !beyond[s] && (slot_ahead == {OFG_GWORD_W{1'b0}});
+    end
+  end
+
+  always @(*) begin
+    chain = 1'b1;
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      ready[s] = settled[s] ||
+          (waiting[s] && avail_valid && ({1'b0, gpos[s][2:0]} < avail_bytes));
       taken[s] = ready[s] && chain;
       chain = taken[s];
       lands[s] = taken[s] && entry[s][OFG_TPL_LAND_BIT];
@@ -283,6 +304,38 @@ module ofg_msg_walk (
   end
 
   // ==========================================================================
+  // Feature ids
+  // ==========================================================================
+  // The feature ids are selected with inverted copies of the row and lane
+  // registers. The row select of the whole pair drives every list bit and
+  // is too slow for the output budget.
+  wire [2:0] feat_row_a = ~cur_row_n;
+  wire [2:0] feat_row_b = feat_row_a + 3'd1;
+  wire [2:0] feat_lane = ~cur_lane_n;
+
+  reg [OFG_FEAT_ID_W-1:0] feat_a[0:OFG_LIST_ROW-1];
+  reg [OFG_FEAT_ID_W-1:0] feat_b[0:OFG_LIST_ROW-1];
+  integer ring_row;
+  integer column;
+
+  always @(*) begin
+    for (column = 0; column < OFG_LIST_ROW; column = column + 1) begin
+      feat_a[column] = {OFG_FEAT_ID_W{1'b0}};
+      feat_b[column] = {OFG_FEAT_ID_W{1'b0}};
+      for (ring_row = 0; ring_row < RING_ROWS; ring_row = ring_row + 1) begin
+        if (feat_row_a == ring_row[2:0]) begin
+          feat_a[column] = feat_a[column] |
+              rows[OFG_LIST_ROW_W*ring_row+OFG_LIST_W*column+OFG_TPL_FEAT_LSB+:OFG_FEAT_ID_W];
+        end
+        if (feat_row_b == ring_row[2:0]) begin
+          feat_b[column] = feat_b[column] |
+              rows[OFG_LIST_ROW_W*ring_row+OFG_LIST_W*column+OFG_TPL_FEAT_LSB+:OFG_FEAT_ID_W];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Announce
   // ==========================================================================
   genvar g;
@@ -291,8 +344,10 @@ module ofg_msg_walk (
       wire [OFG_GWORD_W-1:0] word = gpos[g][OFG_GPOS_W-1:3];
       wire [2:0] low = word[2:0] - 3'd1;
       wire [63:0] word_hi = (word == word_next) ? rx_data : word_ring[64*word[2:0]+:64];
+      wire [3:0] feat_index = {1'b0, feat_lane} + g;
 
-      assign ann_feat[OFG_FEAT_ID_W*g+:OFG_FEAT_ID_W] = entry[g][OFG_TPL_FEAT_LSB+:OFG_FEAT_ID_W];
+      assign ann_feat[OFG_FEAT_ID_W*g+:OFG_FEAT_ID_W] = feat_index[3] ? feat_b[feat_index[2:0]] :
+                                                                       feat_a[feat_index[2:0]];
       assign slot_const[g] = !field[g];
       assign slot_arg[OFG_FEAT_W*g+:OFG_FEAT_W] = entry[g][OFG_LIST_VAL_LSB+:OFG_FEAT_W];
 
