@@ -551,14 +551,15 @@ module ofg_mdl (
   reg     [3:0] holders_next                               [0:1];
   integer       bank_index;
 
-  always @(*) begin
-    for (bank_index = 0; bank_index < 2; bank_index = bank_index + 1) begin
-      holders_next[bank_index] = holders_q[bank_index];
-      if (start_holds && (start_bank == bank_index[0])) begin
-        holders_next[bank_index] = holders_next[bank_index] + 4'd1;
+  always @(*) begin : b_holders
+    integer bank;
+    for (bank = 0; bank < 2; bank = bank + 1) begin
+      holders_next[bank] = holders_q[bank];
+      if (start_holds && (start_bank == bank[0])) begin
+        holders_next[bank] = holders_next[bank] + 4'd1;
       end
-      if (fsb_mdl_release_valid && (fsb_mdl_release_bank == bank_index[0])) begin
-        holders_next[bank_index] = holders_next[bank_index] - 4'd1;
+      if (fsb_mdl_release_valid && (fsb_mdl_release_bank == bank[0])) begin
+        holders_next[bank] = holders_next[bank] - 4'd1;
       end
     end
   end

@@ -218,6 +218,7 @@ module ofg_msg_walk (
   reg [OFG_GWORD_W-1:0] slot_ahead;
   reg chain;
   integer s;
+  integer t;
 
   // The word count arrives late, so everything else is settled first and
   // kept apart for synthesis, which leaves the count to the last gates.
@@ -241,12 +242,12 @@ module ofg_msg_walk (
 
   always @(*) begin
     chain = 1'b1;
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      ready[s] = settled[s] ||
-          (waiting[s] && avail_valid && ({1'b0, gpos[s][2:0]} < avail_bytes));
-      taken[s] = ready[s] && chain;
-      chain = taken[s];
-      lands[s] = taken[s] && entry[s][OFG_TPL_LAND_BIT];
+    for (t = 0; t < SLOTS; t = t + 1) begin
+      ready[t] = settled[t] ||
+          (waiting[t] && avail_valid && ({1'b0, gpos[t][2:0]} < avail_bytes));
+      taken[t] = ready[t] && chain;
+      chain = taken[t];
+      lands[t] = taken[t] && entry[t][OFG_TPL_LAND_BIT];
     end
   end
 
