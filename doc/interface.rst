@@ -1022,7 +1022,10 @@ datagram when the message framer takes its start, so counter 7 minus counter
 and the two are equal once the traffic has drained.
 
 Counters 0 to 3, 43 and 44 count a frame once, at its end, which is its
-``/T/`` or the control character that ends it (section 4.1). A frame is good
+``/T/`` or the control character that ends it (section 4.1). The frame checks
+finish three or four cycles after the word that carries the end, so these
+counters include the frame at most seven cycles after the rising edge of
+``clk`` that samples that word. A frame is good
 (counter 43) when its preamble is correct and it passes the FCS,
 control-character, length and truncation checks of section 4.1. A frame that
 ends without ``/T/`` counts under 2. The truncation check applies only to a
@@ -1287,7 +1290,9 @@ first slot of the failed burst. The host re-enables logging by writing 1 to
 LOG_CTRL.enable, which clears LOG_STATUS bit 2. The next record is written at
 LOG_WR_INDEX, over the failed slots, with its gap bit set. Records released
 after the re-enable but before the discard has finished are dropped and
-counted under counter 36. An error response in the same cycle as a write of
+counted under counter 36. An error response to a burst issued before the
+re-enable clears LOG_CTRL.enable again, so logging stays off until a write
+of LOG_CTRL after the last of those responses. An error response in the same cycle as a write of
 LOG_CTRL wins.
 
 **AXI4 use.** The log uses only the write channels of ``m_axi``, and the
