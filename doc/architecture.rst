@@ -249,7 +249,9 @@ again at line rate are given in the interface specification (section 4.5).
 
 msg takes every rx item into a ring of eight payload words and a queue of four
 start and end items. Its ready is a register that depends only on the room in
-these two, so it never waits on the walk. The framer reads one word per cycle
+these two, so it never waits on the walk. After reset the ready is also held
+low until ist is first ready, so items that arrive while ist clears its
+memories stay in the rx payload FIFO. The framer reads one word per cycle
 from the ring, or the word arriving from rx once it has caught up, and tracks
 the feed header, the length prefixes and the type byte. It makes at most one
 message record per cycle and stays on a word while a further prefix lies

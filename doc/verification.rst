@@ -53,6 +53,13 @@ The suites are given in the table. ``make test`` runs all of them.
      - Python
      - Reference model against onnxruntime, register header
 
+The ``test_spec_*`` modules of the top suite are written from the interface
+specification and the top-level ports alone, without the RTL. Each takes the
+rules of one part of the specification (receive path, instrument state,
+evaluation, triggers, registers, counters, interrupts and the log, commands
+and model banks) that the other tests do not check, with the values the
+specification gives at their limits.
+
 2. Invariants
 =============
 

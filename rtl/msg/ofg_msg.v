@@ -228,11 +228,26 @@ module ofg_msg (
   wire                         hold_valid;
   wire [      OFG_GWORD_W-1:0] hold_word;
 
+  // Words stay in the payload FIFO until ist has walked its memories after
+  // reset, so no message takes a bank before the walk ends.
+  reg  walked_q;
+  wire receive_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walked_q <= 1'b0;
+    end else if (ist_msg_ready) begin
+      walked_q <= 1'b1;
+    end
+  end
+
+  assign msg_rx_ready = receive_ready && walked_q;
+
   ofg_msg_receive u_receive (
       .clk       (clk),
       .rst_n     (rst_n),
-      .rx_valid  (rx_msg_valid),
-      .rx_ready  (msg_rx_ready),
+      .rx_valid  (rx_msg_valid && walked_q),
+      .rx_ready  (receive_ready),
       .rx_kind   (rx_msg_kind),
       .rx_data   (rx_msg_data),
       .rx_bytes  (rx_msg_bytes),
