@@ -1,4 +1,6 @@
 rtl/common/ofg_ram_flop.v
+rtl/cmp/ofg_cmp_oldest.v
+rtl/cmp/ofg_cmp_heap.v
 rtl/cmp/ofg_cmp_push.v
 rtl/cmp/ofg_cmp_lanes.v
 rtl/cmp/ofg_cmp_update.v

@@ -102,7 +102,6 @@ module ofg_cmp (
   genvar gw;
   genvar gg;
   genvar gc;
-  genvar go;
   genvar gp;
   genvar gf;
   genvar gu;
@@ -242,39 +241,29 @@ module ofg_cmp (
   generate
     for (gc = 0; gc < CTX; gc = gc + 1) begin : g_slot
       wire [GROUPS-1:0] pending_in;
-      wire [   CTX-1:0] older;
 
       for (gg = 0; gg < GROUPS; gg = gg + 1) begin : g_pending
         assign pending_in[gg] = group_pending[gg*CTX+gc];
       end
 
-      for (go = 0; go < CTX; go = go + 1) begin : g_other
-        assign older[go] = older_q[go*CTX+gc];
-      end
-
       assign pending_any[gc] = |pending_in;
-      assign slot0_sel[gc] = pending_any[gc] & ~|(pending_any & older);
-      assign slot1_sel[gc] = pending_any[gc] & ~slot0_sel[gc] & ~|(pending_any & ~slot0_sel & older);
     end
   endgenerate
 
-  reg [CTX_W-1:0] slot0_ctx;
-  reg [CTX_W-1:0] slot1_ctx;
+  wire [CTX_W-1:0] slot0_ctx;
+  wire [CTX_W-1:0] slot1_ctx;
 
-  always @(*) begin : b_slot_ctx
-    integer c;
-
-    slot0_ctx = {CTX_W{1'b0}};
-    slot1_ctx = {CTX_W{1'b0}};
-    for (c = 0; c < CTX; c = c + 1) begin
-      if (slot0_sel[c]) begin
-        slot0_ctx = slot0_ctx | c[CTX_W-1:0];
-      end
-      if (slot1_sel[c]) begin
-        slot1_ctx = slot1_ctx | c[CTX_W-1:0];
-      end
-    end
-  end
+  ofg_cmp_oldest #(
+      .CTX  (CTX),
+      .CTX_W(CTX_W)
+  ) u_slots (
+      .pending    (pending_any),
+      .older      (older_q),
+      .first      (slot0_sel),
+      .second     (slot1_sel),
+      .first_code (slot0_ctx),
+      .second_code(slot1_ctx)
+  );
 
   assign cmp_acc_slot_valid = {|slot1_sel, |slot0_sel};
   assign cmp_acc_slot_ctx   = {slot1_ctx, slot0_ctx};

@@ -69,6 +69,7 @@ module ofg_cmp_group (
   genvar gc;
   genvar gt;
   genvar gm;
+  genvar gs;
 
   generate
     for (gc = 0; gc < CTX; gc = gc + 1) begin : g_vec
@@ -186,36 +187,51 @@ module ofg_cmp_group (
         assign cand1[gt] = |(waiting & slot1_sel);
       end
 
-      wire             use0 = |cand0;
-      wire [TREES-1:0] cand = use0 ? cand0 : cand1;
-      wire [TREES-1:0] first = cand & ~(cand - 1'b1);
-      wire [  CTX-1:0] ctx_sel = use0 ? slot0_sel : slot1_sel;
+      // Both slots pick a tree and its leaf, and slot 0 wins only at the
+      // end, because the slot 1 context settles last.
+      wire [2*TREES-1:0] slot_cand = {cand1, cand0};
+      wire [  2*CTX-1:0] slot_ctx = {slot1_sel, slot0_sel};
+      wire [2*TREES-1:0] slot_first;
+      wire [2*POS_W-1:0] slot_leaf;
+
+      for (gs = 0; gs < 2; gs = gs + 1) begin : g_slot
+        wire    [      TREES-1:0] cand = slot_cand[gs*TREES+:TREES];
+        wire    [        CTX-1:0] ctx_sel = slot_ctx[gs*CTX+:CTX];
+        wire    [      TREES-1:0] first = cand & ~(cand - 1'b1);
+        reg     [TREES*POS_W-1:0] ctx_leaves;
+        reg     [      POS_W-1:0] pick_leaf;
+        integer                   c;
+        integer                   t;
+
+        always @(*) begin
+          ctx_leaves = {TREES * POS_W{1'b0}};
+          for (c = 0; c < CTX; c = c + 1) begin
+            ctx_leaves = ctx_leaves |
+                ({TREES * POS_W{ctx_sel[c]}} & leaf_q[c*TREES*POS_W+:TREES*POS_W]);
+          end
+
+          pick_leaf = {POS_W{1'b0}};
+          for (t = 0; t < TREES; t = t + 1) begin
+            pick_leaf = pick_leaf | ({POS_W{first[t]}} & ctx_leaves[t*POS_W+:POS_W]);
+          end
+        end
+
+        assign slot_first[gs*TREES+:TREES] = first;
+        assign slot_leaf[gs*POS_W+:POS_W]  = pick_leaf;
+      end
+
+      wire use0 = |cand0;
+      wire use1 = ~use0 & |cand1;
 
       for (gc = 0; gc < CTX; gc = gc + 1) begin : g_sent
-        assign sent_by_mem[(gm*CTX+gc)*TREES+:TREES] = first & {TREES{ctx_sel[gc]}};
+        assign sent_by_mem[(gm*CTX+gc)*TREES+:TREES] =
+            ({TREES{slot0_sel[gc]}} & slot_first[0+:TREES]) |
+            ({TREES{~use0 & slot1_sel[gc]}} & slot_first[TREES+:TREES]);
       end
 
-      reg     [TREES*POS_W-1:0] ctx_leaves;
-      reg     [      POS_W-1:0] pick_leaf;
-      integer                   c;
-      integer                   t;
-
-      always @(*) begin
-        ctx_leaves = {TREES * POS_W{1'b0}};
-        for (c = 0; c < CTX; c = c + 1) begin
-          ctx_leaves = ctx_leaves |
-              ({TREES * POS_W{ctx_sel[c]}} & leaf_q[c*TREES*POS_W+:TREES*POS_W]);
-        end
-
-        pick_leaf = {POS_W{1'b0}};
-        for (t = 0; t < TREES; t = t + 1) begin
-          pick_leaf = pick_leaf | ({POS_W{first[t]}} & ctx_leaves[t*POS_W+:POS_W]);
-        end
-      end
-
-      assign exit_valid[gm] = |cand;
-      assign exit_slot[gm] = (|cand) & ~use0;
-      assign exit_leaf[gm*POS_W+:POS_W] = pick_leaf;
+      assign exit_valid[gm] = use0 | use1;
+      assign exit_slot[gm] = use1;
+      assign exit_leaf[gm*POS_W+:POS_W] = use0 ? slot_leaf[0+:POS_W] : slot_leaf[POS_W+:POS_W];
     end
   endgenerate
 

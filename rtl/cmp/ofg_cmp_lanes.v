@@ -94,8 +94,6 @@ module ofg_cmp_lanes (
   genvar gf;
   genvar ge;
   genvar gl;
-  genvar gc;
-  genvar go;
   genvar gk;
 
   // ==========================================================================
@@ -238,22 +236,22 @@ module ofg_cmp_lanes (
     end
   end
 
-  wire [CTX-1:0] open_first;
-  wire [CTX-1:0] open_second;
+  wire [  CTX-1:0] open_first;
+  wire [  CTX-1:0] open_second;
+  wire [CTX_W-1:0] first_code;
+  wire [CTX_W-1:0] second_code;
 
-  generate
-    for (gc = 0; gc < CTX; gc = gc + 1) begin : g_open
-      wire [CTX-1:0] elder;
-
-      for (go = 0; go < CTX; go = go + 1) begin : g_other
-        assign elder[go] = older[go*CTX+gc];
-      end
-
-      assign open_first[gc] = ctx_pending[gc] & ~|(ctx_pending & elder);
-      assign open_second[gc] = ctx_pending[gc] & ~open_first[gc] &
-          ~|(ctx_pending & ~open_first & elder);
-    end
-  endgenerate
+  ofg_cmp_oldest #(
+      .CTX  (CTX),
+      .CTX_W(CTX_W)
+  ) u_open (
+      .pending    (ctx_pending),
+      .older      (older),
+      .first      (open_first),
+      .second     (open_second),
+      .first_code (first_code),
+      .second_code(second_code)
+  );
 
   wire [DEPTH-1:0] entry_open;
   wire [DEPTH-1:0] entry_port;
@@ -298,28 +296,24 @@ module ofg_cmp_lanes (
   reg [LANES-1:0] slots;
 
   always @(*) begin : b_pick
+    integer lap;
     integer e;
     integer p;
     integer s;
 
-    taken = {LANES{1'b0}};
-    for (e = 0; e < DEPTH; e = e + 1) begin
-      mine = {LANES{1'b0}};
-      for (s = 0; s < SLOTS; s = s + 1) begin
-        mine = mine | pend_q[e*RECS+s*LANES+:LANES];
+    // entries at or after the head first, then those of the next lap
+    taken      = {LANES{1'b0}};
+    entry_pick = {DEPTH * LANES{1'b0}};
+    for (lap = 0; lap < 2; lap = lap + 1) begin
+      for (e = 0; e < DEPTH; e = e + 1) begin
+        mine = {LANES{1'b0}};
+        for (s = 0; s < SLOTS; s = s + 1) begin
+          mine = mine | pend_q[e*RECS+s*LANES+:LANES];
+        end
+        mine = mine & {LANES{entry_open[e] & (ahead_q[e] == (lap == 0))}};
+        entry_pick[e*LANES+:LANES] = entry_pick[e*LANES+:LANES] | (mine & ~taken);
+        taken = taken | mine;
       end
-      mine = mine & {LANES{entry_open[e] & ahead_q[e]}};
-      entry_pick[e*LANES+:LANES] = mine & ~taken;
-      taken = taken | mine;
-    end
-    for (e = 0; e < DEPTH; e = e + 1) begin
-      mine = {LANES{1'b0}};
-      for (s = 0; s < SLOTS; s = s + 1) begin
-        mine = mine | pend_q[e*RECS+s*LANES+:LANES];
-      end
-      mine = mine & {LANES{entry_open[e] & ~ahead_q[e]}};
-      entry_pick[e*LANES+:LANES] = entry_pick[e*LANES+:LANES] | (mine & ~taken);
-      taken = taken | mine;
     end
     for (p = 0; p < PORTS; p = p + 1) begin
       mine = {LANES{1'b0}};
@@ -393,24 +387,6 @@ module ofg_cmp_lanes (
   // ==========================================================================
   // Lane results
   // ==========================================================================
-  reg [CTX_W-1:0] first_code;
-  reg [CTX_W-1:0] second_code;
-
-  always @(*) begin : b_codes
-    integer c;
-
-    first_code  = {CTX_W{1'b0}};
-    second_code = {CTX_W{1'b0}};
-    for (c = 0; c < CTX; c = c + 1) begin
-      if (open_first[c]) begin
-        first_code = first_code | c[CTX_W-1:0];
-      end
-      if (open_second[c]) begin
-        second_code = second_code | c[CTX_W-1:0];
-      end
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_valid_q <= {LANES{1'b0}};

@@ -37,12 +37,6 @@ module ofg_cmp_resolve (
   // localparams inside the generate loops, because a simulator that makes
   // every object visible would keep one copy per loop pass.
 
-  // tree depth of a shape code
-  function integer depth_of;
-    input integer code;
-    depth_of = DEPTH_MIN + code;
-  endfunction
-
   // level of the tree roots of a shape code
   function integer top_of;
     input integer code;
@@ -93,49 +87,36 @@ module ofg_cmp_resolve (
   // ==========================================================================
   // Evaluated bits in group heap order
   // ==========================================================================
-  // Every shape places its trees as the subtrees of one complete tree of
-  // depth POS_W over the group, so the search below is shape-independent.
-  // Level l of every tree is one slice of the group vector and one slice
-  // of the heap vector. Nodes above the tree roots read as evaluated.
-  wire [CODES*LEAVES-1:0] heap_by_shape;
-  wire [       CODES-1:0] all_by_shape;
+  // The search below is shape-independent because every shape places its
+  // trees as subtrees of one complete tree over the group. Nodes above the
+  // tree roots read as evaluated.
+
+  // heap position 0 holds no node
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LEAVES-1:0] heap_eval;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ofg_cmp_heap #(
+      .POS_W    (POS_W),
+      .DEPTH_MIN(DEPTH_MIN),
+      .FILL     (1'b1)
+  ) u_heap (
+      .shape(shape),
+      .nodes(evaluated),
+      .heap (heap_eval)
+  );
+
+  wire [CODES-1:0] all_by_shape;
 
   generate
-    for (s = 0; s < CODES; s = s + 1) begin : g_layout
+    for (s = 0; s < CODES; s = s + 1) begin : g_all
       if (s < SHAPES) begin : g_used
-        assign heap_by_shape[s*LEAVES+:(1<<top_of(s))] = {(1 << top_of(s)) {1'b1}};
-
-        for (l = 0; l < depth_of(s); l = l + 1) begin : g_depth
-          for (t = 0; t < (1 << top_of(s)); t = t + 1) begin : g_slice
-            assign heap_by_shape[s*LEAVES+(1<<(top_of(
-                s
-            )+l))+t*(1<<l)+:(1<<l)] = evaluated[(t<<depth_of(
-                s
-            ))+(1<<l)+:(1<<l)];
-          end
-        end
-
         assign all_by_shape[s] = &(evaluated | EMPTY[s*LEAVES+:LEAVES]);
       end else begin : g_unused
-        assign heap_by_shape[s*LEAVES+:LEAVES] = {LEAVES{1'b1}};
         assign all_by_shape[s] = 1'b0;
       end
     end
   endgenerate
-
-  // heap position 0 holds no node
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [LEAVES-1:0] heap_eval;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(*) begin
-    case (shape)
-      2'd0:    heap_eval = heap_by_shape[0*LEAVES+:LEAVES];
-      2'd1:    heap_eval = heap_by_shape[1*LEAVES+:LEAVES];
-      2'd2:    heap_eval = heap_by_shape[2*LEAVES+:LEAVES];
-      default: heap_eval = heap_by_shape[3*LEAVES+:LEAVES];
-    endcase
-  end
 
   assign all_evaluated = all_by_shape[shape];
 

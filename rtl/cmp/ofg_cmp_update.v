@@ -21,8 +21,6 @@ module ofg_cmp_update (
   parameter integer DEPTH_MIN = 4;
 
   localparam integer LEAVES = 1 << POS_W;
-  localparam integer SHAPES = POS_W - DEPTH_MIN + 1;
-  localparam integer CODES = 4;
 
   input wire [1:0] shape;
   input wire [LANES-1:0] lane_hit;
@@ -31,26 +29,8 @@ module ofg_cmp_update (
   output wire [LEAVES-1:0] upd_eval;
   output wire [LEAVES-1:0] upd_clear;
 
-  // Elaboration-time constants are computed by functions rather than by
-  // localparams inside the generate loops, because a simulator that makes
-  // every object visible would keep one copy per loop pass.
-
-  // tree depth of a shape code
-  function integer depth_of;
-    input integer code;
-    depth_of = DEPTH_MIN + code;
-  endfunction
-
-  // level of the tree roots of a shape code
-  function integer top_of;
-    input integer code;
-    top_of = POS_W - DEPTH_MIN - code;
-  endfunction
-
   genvar gl;
-  genvar gs;
   genvar gk;
-  genvar gt;
 
   // ==========================================================================
   // Position decode
@@ -101,46 +81,23 @@ module ofg_cmp_update (
   // ==========================================================================
   // Left subtree masks
   // ==========================================================================
-  // The trees of every shape are subtrees of one complete tree of depth
-  // POS_W over the group, and level l of every tree is one slice of the
-  // group vector and one slice of the heap vector. A leaf dies when an
-  // ancestor that holds it in its left subtree went right. Nodes above the
-  // tree roots never go right.
-  wire [CODES*LEAVES-1:0] right_by_shape;
-
-  generate
-    for (gs = 0; gs < CODES; gs = gs + 1) begin : g_layout
-      if (gs < SHAPES) begin : g_used
-        assign right_by_shape[gs*LEAVES+:(1<<top_of(gs))] = {(1 << top_of(gs)) {1'b0}};
-
-        for (gk = 0; gk < depth_of(gs); gk = gk + 1) begin : g_depth
-          for (gt = 0; gt < (1 << top_of(gs)); gt = gt + 1) begin : g_slice
-            assign right_by_shape[gs*LEAVES+(1<<(top_of(
-                gs
-            )+gk))+gt*(1<<gk)+:(1<<gk)] = right_any[(gt<<depth_of(
-                gs
-            ))+(1<<gk)+:(1<<gk)];
-          end
-        end
-      end else begin : g_unused
-        assign right_by_shape[gs*LEAVES+:LEAVES] = {LEAVES{1'b0}};
-      end
-    end
-  endgenerate
+  // A leaf dies when an ancestor that holds it in its left subtree went
+  // right. Nodes above the tree roots never go right.
 
   // heap position 0 holds no node
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [LEAVES-1:0] right_heap;
+  wire [LEAVES-1:0] right_heap;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always @(*) begin
-    case (shape)
-      2'd0:    right_heap = right_by_shape[0*LEAVES+:LEAVES];
-      2'd1:    right_heap = right_by_shape[1*LEAVES+:LEAVES];
-      2'd2:    right_heap = right_by_shape[2*LEAVES+:LEAVES];
-      default: right_heap = right_by_shape[3*LEAVES+:LEAVES];
-    endcase
-  end
+  ofg_cmp_heap #(
+      .POS_W    (POS_W),
+      .DEPTH_MIN(DEPTH_MIN),
+      .FILL     (1'b0)
+  ) u_heap (
+      .shape(shape),
+      .nodes(right_any),
+      .heap (right_heap)
+  );
 
   // Level l holds 2^l nodes, and node k of level l is heap node 2^l + k.
   generate

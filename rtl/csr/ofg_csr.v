@@ -342,33 +342,39 @@ module ofg_csr (
     if (!rst_n) begin
       run_q     <= 1'b0;
       aw_held_q <= 1'b0;
-      aw_addr_q <= 16'd0;
       w_held_q  <= 1'b0;
-      w_data_q  <= 32'd0;
-      w_strb_q  <= 4'd0;
       bvalid_q  <= 1'b0;
-      bresp_q   <= RESP_OKAY;
     end else begin
       run_q <= 1'b1;
       if (aw_take) begin
         aw_held_q <= 1'b1;
-        aw_addr_q <= {s_axil_awaddr[15:2], 2'b00};
       end else if (wr_fire) begin
         aw_held_q <= 1'b0;
       end
       if (w_take) begin
         w_held_q <= 1'b1;
-        w_data_q <= s_axil_wdata;
-        w_strb_q <= s_axil_wstrb;
       end else if (wr_fire) begin
         w_held_q <= 1'b0;
       end
       if (wr_fire) begin
         bvalid_q <= 1'b1;
-        bresp_q  <= (wr_mapped & !wr_feed_bad & !wr_rd_index_bad) ? RESP_OKAY : RESP_SLVERR;
       end else if (s_axil_bready) begin
         bvalid_q <= 1'b0;
       end
+    end
+  end
+
+  // address, data and response are read only behind their held or valid flag
+  always @(posedge clk) begin
+    if (aw_take) begin
+      aw_addr_q <= {s_axil_awaddr[15:2], 2'b00};
+    end
+    if (w_take) begin
+      w_data_q <= s_axil_wdata;
+      w_strb_q <= s_axil_wstrb;
+    end
+    if (wr_fire) begin
+      bresp_q <= (wr_mapped & !wr_feed_bad & !wr_rd_index_bad) ? RESP_OKAY : RESP_SLVERR;
     end
   end
 
@@ -444,36 +450,36 @@ module ofg_csr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snoop_valid_q    <= 1'b0;
-      snoop_decision_q <= 2'd0;
-      snoop_flags_q    <= 6'd0;
-      confirm_q        <= 1'b0;
-      sts_push_q       <= 1'b0;
-      sts_op_q         <= 4'd0;
-      sts_code_q       <= 8'd0;
-      refused_event_q  <= 1'b0;
-      epoch_q          <= {OFG_EPOCH_W{1'b0}};
-      switched_q       <= 1'b0;
-      log_written_q    <= {STEP_W{1'b0}};
-      log_event_q      <= 3'd0;
-      unit_event_q     <= {UNIT_EVENTS{1'b0}};
-      frame_event_q    <= 2'd0;
+      snoop_valid_q   <= 1'b0;
+      confirm_q       <= 1'b0;
+      sts_push_q      <= 1'b0;
+      refused_event_q <= 1'b0;
+      epoch_q         <= {OFG_EPOCH_W{1'b0}};
+      switched_q      <= 1'b0;
+      log_written_q   <= {STEP_W{1'b0}};
+      log_event_q     <= 3'd0;
+      unit_event_q    <= {UNIT_EVENTS{1'b0}};
+      frame_event_q   <= 2'd0;
     end else begin
-      snoop_valid_q    <= fsb_log_valid;
-      snoop_decision_q <= fsb_log_decision;
-      snoop_flags_q    <= fsb_log_flags;
-      confirm_q        <= m_axis_tvalid & m_axis_tready & (m_axis_tkind == OFG_REC_CONFIRM);
-      sts_push_q       <= status_push;
-      sts_op_q         <= status_word[OFG_STS_OP_LSB+:4];
-      sts_code_q       <= status_word[OFG_STS_CODE_LSB+:8];
-      refused_event_q  <= cmd_refused;
-      epoch_q          <= epoch;
-      switched_q       <= (epoch != epoch_q);
-      log_written_q    <= log_csr_written;
-      log_event_q      <= log_csr_event;
-      unit_event_q     <= {trg_csr_event, msg_csr_event, rx_csr_event[7:0]};
-      frame_event_q    <= {rx_csr_event[OFG_RX_EV_CUT], rx_csr_event[OFG_RX_EV_GOOD]};
+      snoop_valid_q   <= fsb_log_valid;
+      confirm_q       <= m_axis_tvalid & m_axis_tready & (m_axis_tkind == OFG_REC_CONFIRM);
+      sts_push_q      <= status_push;
+      refused_event_q <= cmd_refused;
+      epoch_q         <= epoch;
+      switched_q      <= (epoch != epoch_q);
+      log_written_q   <= log_csr_written;
+      log_event_q     <= log_csr_event;
+      unit_event_q    <= {trg_csr_event, msg_csr_event, rx_csr_event[7:0]};
+      frame_event_q   <= {rx_csr_event[OFG_RX_EV_CUT], rx_csr_event[OFG_RX_EV_GOOD]};
     end
+  end
+
+  // retire and status fields are counted only with their valid
+  always @(posedge clk) begin
+    snoop_decision_q <= fsb_log_decision;
+    snoop_flags_q    <= fsb_log_flags;
+    sts_op_q         <= status_word[OFG_STS_OP_LSB+:4];
+    sts_code_q       <= status_word[OFG_STS_CODE_LSB+:8];
   end
 
   // status words by result
@@ -627,16 +633,20 @@ module ofg_csr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rvalid_q <= 1'b0;
-      rdata_q  <= 32'd0;
-      rresp_q  <= RESP_OKAY;
     end else begin
       if (ar_take) begin
         rvalid_q <= 1'b1;
-        rdata_q  <= mapped(rd_addr) ? rd_value : 32'd0;
-        rresp_q  <= mapped(rd_addr) ? RESP_OKAY : RESP_SLVERR;
       end else if (s_axil_rready) begin
         rvalid_q <= 1'b0;
       end
+    end
+  end
+
+  // data and response are read only with rvalid_q
+  always @(posedge clk) begin
+    if (ar_take) begin
+      rdata_q <= mapped(rd_addr) ? rd_value : 32'd0;
+      rresp_q <= mapped(rd_addr) ? RESP_OKAY : RESP_SLVERR;
     end
   end
 

@@ -183,19 +183,25 @@ module ofg_csr_cmd (
     end
   endgenerate
 
+  // the offered descriptor is read only with its unit's valid
   always @(posedge clk) begin
     if (accept & !op_bad) begin
       pool_q[free_slot] <= staged;
     end
+    if (|pick) begin
+      offer_desc_q <= pool_q[pick_slot];
+    end
   end
 
+  // The offer slot keeps its reset because the busy-mask update shifts by it
+  // in every cycle, and an unknown shift would spoil the mask in four-state
+  // simulation.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_busy_q  <= {SLOTS{1'b0}};
       cmd_first_q  <= 2'd0;
       offer_q      <= {UNITS{1'b0}};
       offer_slot_q <= {SLOT_W{1'b0}};
-      offer_desc_q <= 256'd0;
     end else begin
       slot_busy_q <= (slot_busy_q & ~({{(SLOTS - 1) {1'b0}}, |taken} << offer_slot_q)) |
                      ({{(SLOTS - 1) {1'b0}}, accept & !op_bad} << free_slot);
@@ -203,7 +209,6 @@ module ofg_csr_cmd (
       if (|pick) begin
         cmd_first_q  <= rr_next(pick);
         offer_slot_q <= pick_slot;
-        offer_desc_q <= pool_q[pick_slot];
       end
     end
   end
@@ -284,17 +289,21 @@ module ofg_csr_cmd (
       .count    (status_count)
   );
 
+  always @(posedge clk) begin
+    if (accept & op_bad) begin
+      own_word_q <= {1'b1, 3'd0, op[3:0], tag, OFG_ST_BAD_OPCODE, op};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       own_valid_q <= 1'b0;
-      own_word_q  <= 32'd0;
       sts_first_q <= 2'd0;
       used_q      <= 5'd0;
       halt_q      <= 1'b0;
     end else begin
       if (accept & op_bad) begin
         own_valid_q <= 1'b1;
-        own_word_q  <= {1'b1, 3'd0, op[3:0], tag, OFG_ST_BAD_OPCODE, op};
       end else if (own_push) begin
         own_valid_q <= 1'b0;
       end

@@ -24,18 +24,19 @@ module ofg_csr_fifo #(
   reg [ADDR_W:0] wr_ptr_q;
   reg [ADDR_W:0] rd_ptr_q;
 
-  integer i;
+  // words are read only while counted
+  always @(posedge clk) begin
+    if (push) begin
+      mem_q[wr_ptr_q[ADDR_W-1:0]] <= push_data;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_ptr_q <= {(ADDR_W + 1) {1'b0}};
       rd_ptr_q <= {(ADDR_W + 1) {1'b0}};
-      for (i = 0; i < DEPTH; i = i + 1) begin
-        mem_q[i] <= {WIDTH{1'b0}};
-      end
     end else begin
       if (push) begin
-        mem_q[wr_ptr_q[ADDR_W-1:0]] <= push_data;
         wr_ptr_q <= wr_ptr_q + 1'b1;
       end
       if (pop) begin

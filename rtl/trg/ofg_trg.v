@@ -287,55 +287,58 @@ module ofg_trg (
       fetch_ptr_q  <= {PTR_W{1'b0}};
       send_ptr_q   <= {PTR_W{1'b0}};
       rd_pending_q <= 1'b0;
-      rd_confirm_q <= 1'b0;
       pf_count_q   <= 2'd0;
-      pf_head_q    <= {(ENTRY_W + 1) {1'b0}};
-      pf_tail_q    <= {(ENTRY_W + 1) {1'b0}};
     end else begin
       if (admit) begin
         alloc_ptr_q <= alloc_ptr_q + 1'b1;
       end
       if (fetch) begin
-        fetch_ptr_q  <= fetch_ptr_q + 1'b1;
-        rd_confirm_q <= entry_confirm_q[fetch_index];
+        fetch_ptr_q <= fetch_ptr_q + 1'b1;
       end
       if (close_hs) begin
         send_ptr_q <= send_ptr_q + 1'b1;
       end
       rd_pending_q <= fetch;
-
       pf_count_q   <= pf_after[1:0];
-      case ({
-        rd_pending_q, close_pop
-      })
-        2'b10: begin
-          if (pf_count_q == 2'd0) begin
-            pf_head_q <= rd_entry;
-          end else begin
-            pf_tail_q <= rd_entry;
-          end
-        end
-        2'b01: begin
-          pf_head_q <= pf_tail_q;
-        end
-        2'b11: begin
-          if (pf_count_q == 2'd1) begin
-            pf_head_q <= rd_entry;
-          end else begin
-            pf_head_q <= pf_tail_q;
-            pf_tail_q <= rd_entry;
-          end
-        end
-        default: begin
-        end
-      endcase
+    end
+  end
 
-      // cancel everything queued behind the halt
-      if (csr_trg_halt) begin
-        rd_confirm_q       <= 1'b0;
-        pf_head_q[ENTRY_W] <= 1'b0;
-        pf_tail_q[ENTRY_W] <= 1'b0;
+  // prefetch words are read only while pf_count_q or rd_pending_q covers them
+  always @(posedge clk) begin
+    if (fetch) begin
+      rd_confirm_q <= entry_confirm_q[fetch_index];
+    end
+
+    case ({
+      rd_pending_q, close_pop
+    })
+      2'b10: begin
+        if (pf_count_q == 2'd0) begin
+          pf_head_q <= rd_entry;
+        end else begin
+          pf_tail_q <= rd_entry;
+        end
       end
+      2'b01: begin
+        pf_head_q <= pf_tail_q;
+      end
+      2'b11: begin
+        if (pf_count_q == 2'd1) begin
+          pf_head_q <= rd_entry;
+        end else begin
+          pf_head_q <= pf_tail_q;
+          pf_tail_q <= rd_entry;
+        end
+      end
+      default: begin
+      end
+    endcase
+
+    // cancel everything queued behind the halt
+    if (csr_trg_halt) begin
+      rd_confirm_q       <= 1'b0;
+      pf_head_q[ENTRY_W] <= 1'b0;
+      pf_tail_q[ENTRY_W] <= 1'b0;
     end
   end
 
@@ -369,12 +372,16 @@ module ofg_trg (
       out_valid_q   <= 1'b0;
       out_trigger_q <= 1'b0;
       out_cancel_q  <= 1'b0;
-      out_group_q   <= {OFG_RGRP_W{1'b0}};
-      out_data_q    <= {OFG_AXIS_W{1'b0}};
     end else if (stage_free) begin
       out_valid_q   <= wait_valid_q | admit | close_valid;
       out_trigger_q <= wait_valid_q | admit;
       out_cancel_q  <= !wait_valid_q & !admit & close_valid & !close_confirm;
+    end
+  end
+
+  // record is read only while presented, group only for a presented trigger
+  always @(posedge clk) begin
+    if (stage_free) begin
       if (wait_valid_q) begin
         out_group_q <= wait_group_q;
         out_data_q  <= wait_data_q;
@@ -420,33 +427,34 @@ module ofg_trg (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_pending_q <= 1'b0;
-      cmd_index_q   <= {ARG_INDEX_W{1'b0}};
-      cmd_sigma_q   <= {TW{1'b0}};
-      cmd_num_q     <= {TW{1'b0}};
-      cmd_den_q     <= {TW{1'b0}};
-      cmd_op_q      <= 8'd0;
-      cmd_tag_q     <= 8'd0;
       sts_valid_q   <= 1'b0;
-      sts_word_q    <= 32'd0;
     end else begin
       if (cmd_accept) begin
         cmd_pending_q <= 1'b1;
-        cmd_op_q      <= csr_cmd_desc[OFG_CMD_OP_LSB+:8];
-        cmd_tag_q     <= csr_cmd_desc[OFG_CMD_TAG_LSB+:8];
-        cmd_index_q   <= csr_cmd_desc[ARG_INDEX_LSB+:ARG_INDEX_W];
-        cmd_sigma_q   <= csr_cmd_desc[ARG_SIGMA_LSB+:TW];
-        cmd_num_q     <= csr_cmd_desc[ARG_NUM_LSB+:TW];
-        cmd_den_q     <= csr_cmd_desc[ARG_DEN_LSB+:TW];
       end else if (cmd_pending_q) begin
         cmd_pending_q <= 1'b0;
       end
 
       if (cmd_pending_q) begin
         sts_valid_q <= 1'b1;
-        sts_word_q  <= {1'b1, 3'd0, cmd_op_q[3:0], cmd_tag_q, cmd_code, 1'b0, cmd_index_q};
       end else if (sts_valid_q & csr_trg_sts_ready) begin
         sts_valid_q <= 1'b0;
       end
+    end
+  end
+
+  // descriptor fields are read only while cmd_pending_q is set
+  always @(posedge clk) begin
+    if (cmd_accept) begin
+      cmd_op_q    <= csr_cmd_desc[OFG_CMD_OP_LSB+:8];
+      cmd_tag_q   <= csr_cmd_desc[OFG_CMD_TAG_LSB+:8];
+      cmd_index_q <= csr_cmd_desc[ARG_INDEX_LSB+:ARG_INDEX_W];
+      cmd_sigma_q <= csr_cmd_desc[ARG_SIGMA_LSB+:TW];
+      cmd_num_q   <= csr_cmd_desc[ARG_NUM_LSB+:TW];
+      cmd_den_q   <= csr_cmd_desc[ARG_DEN_LSB+:TW];
+    end
+    if (cmd_pending_q) begin
+      sts_word_q <= {1'b1, 3'd0, cmd_op_q[3:0], cmd_tag_q, cmd_code, 1'b0, cmd_index_q};
     end
   end
 
