@@ -104,14 +104,24 @@ edge is the first one received. The ready outputs that are registered
 ``m_axi_bready``) rise at the third rising edge, one cycle after the release,
 and ``m_axi_rready`` rises at the second. A frame cut by reset is lost.
 
+``rst_n`` is also the reset of both AXI4 interfaces, so the host memory and
+its interconnect must be reset with the block. They must never return a read
+beat or a write response, after the release, for a transaction that the block
+issued before the reset. The block does not filter such responses. A stale
+read beat would be taken as data of the next load or canary, and a stale
+write response would be counted against the next log burst.
+
 ``ofg_ist`` clears its key map and slot state after reset by walking both
 memories for 4,096 cycles. The walk starts at the synchronized release, so
-with the release at rising edge R, ofg_ist takes its first map command or
-message key at edge R + 4,097. A map command rung during the walk therefore
-has its status word in the status FIFO from edge R + 4,100 (section 5.1).
-Messages wait in the payload FIFO during the walk, and map commands wait in
-the command queue. Datagrams that arrive while the FIFO is full are dropped by
-admission and counted.
+with the release at rising edge R, ofg_ist takes its first map command at
+edge R + 4,097. A map command rung during the walk therefore has its status
+word in the status FIFO from edge R + 4,100 (section 5.1). Messages wait in
+the payload FIFO during the walk, and map commands wait in the command queue.
+The message framer takes its first item from the payload FIFO at edge
+R + 4,099 at the earliest, so a map command that waits for the walk enters
+the map lookup ahead of the key of every waiting message, and those messages
+see the map after the edit. Datagrams that arrive while the FIFO is full are
+dropped by admission and counted.
 
 After reset both profile banks are empty and not clean, no bank is active, the
 epoch is 0, the instrument map is empty and every slot state is zero, every
@@ -448,13 +458,15 @@ The reads are made two at a time, one from each way, in four cycles in which
 no message key is looked up and no message pass waits for the slot state. The
 second write is made by a pass of its own, which starts in a cycle in which no
 message pass starts and no key is offered, and waits for the messages on K's
-slot as the pass of any ``inst_map`` does.
-With no messages, a move adds eight cycles to the edit, so the status of an
-``inst_map`` with a move comes 11 cycles after ofg_ist takes the command (3
-without a move), and a MAP_FULL after the reads comes after 9. Every cycle
-that messages take from a pending read or from the waiting second pass adds
-one. At the line rate of 32-byte messages back to back, a move ends within 40
-cycles of its first read of the map.
+slot as the pass of any ``inst_map`` does. A map edit enters the map lookup
+only in a cycle in which no message key is offered and no message pass is
+waiting. With no messages, a move adds eight cycles to the edit, so the status
+of an ``inst_map`` with a move comes 11 cycles after ofg_ist takes the command
+(3 without a move), and a MAP_FULL after the reads comes after 9. An
+``inst_unmap`` answers 3 cycles after ofg_ist takes it, with OK or NOT_MAPPED.
+Every cycle that messages take from a pending edit, a pending read or the
+waiting second pass adds one. At the line rate of 32-byte messages back to
+back, a move ends within 40 cycles of its first read of the map.
 
 Both hashes are linear over GF(2), and together they take only 32,768
 distinct pairs of buckets, so 131,072 keys share each pair. For keys drawn
@@ -670,6 +682,12 @@ score. The score still completes for the log record and the canary. A decision
 taken before the last tree has exited is early, and its trigger record has the
 early bit set (section 7.3). A decision taken at the last exit is a decision on
 the score, with the early bit clear, also when early decision is on.
+
+Trees that exit in the same cycle move the bounds together. The rules are
+tested once per cycle, on L and U after every exit of that cycle, and the
+trigger record carries that L (buy) or U (sell). When the cycle holds the last
+exit, the decision is on the score and not early, even when the bounds after
+some of that cycle's exits would already have fixed it.
 
 7. Triggers
 ===========
@@ -991,6 +1009,17 @@ a read of it returns 0 and a write has no effect.
      - 0
      - Event counters, section 8.1
 
+A write takes effect at the rising edge at which its ``s_axil_bvalid`` rises.
+The register holds the new value from that edge, and the block acts on it from
+that edge or the next one. The next one applies to FEED in the message framer,
+to the ring restart of a LOG_SIZE write (LOG_WR_INDEX and the phase) and to
+``irq`` (section 8.2). A read whose address handshake follows the write's
+response handshake therefore sees the whole effect, and an earlier read may
+see the old or the new value. A frame whose start character arrives after that
+edge is received with the new FEED, UDP_PORT, VLAN, GROUP_EN and GROUP0 to
+GROUP7. A frame in progress at the write, or a datagram still in the payload
+FIFO, can be handled with the old values, the new ones or both.
+
 A write to a register of access RO, or RO with pop, is answered OKAY and has
 no effect. A read of DOORBELL returns 0 with OKAY and pushes nothing, and only
 a read of STATUS removes a status word. Bits that the table does not name are
@@ -1006,7 +1035,11 @@ events per second (messages at line rate) wraps in about 50 s. Each counter is
 read in one access, so a read never mixes two counts. The only two-word value
 is the cycle count. A read of CYCLE_LO returns bits 31:0 and copies bits 63:32
 into a holding register in the same cycle, and CYCLE_HI returns that holding
-register, so reading CYCLE_LO and then CYCLE_HI gives one 64-bit value.
+register, so reading CYCLE_LO and then CYCLE_HI gives one 64-bit value. The
+cycle count is 0 until the synchronized release of section 3 and increments
+at every rising edge after it, not at the rise of ``rst_n``. With the release
+at rising edge R, a read of CYCLE_LO whose address handshake is at edge R + k
+returns k - 1.
 
 A counter includes its event at most four cycles after the event's handshake
 at a port or its pulse inside the block, so a read after the traffic has
@@ -1281,19 +1314,21 @@ retire beat. Drops never stall the retire stream or any other unit, and the next
 record written has its gap bit set. LOG_STATUS.full shows the ring full
 condition at the time of the read.
 
-**Write errors.** A write response of SLVERR or DECERR is counted (counter 37),
-sets cause 6 and LOG_STATUS bit 2, and clears LOG_CTRL.enable. No new burst is
-issued. Bursts already issued complete, and their responses are counted when
-they are errors but never move the write index. When the last response has
-arrived, the records still queued are discarded, and LOG_WR_INDEX stays at the
-first slot of the failed burst. The host re-enables logging by writing 1 to
-LOG_CTRL.enable, which clears LOG_STATUS bit 2. The next record is written at
-LOG_WR_INDEX, over the failed slots, with its gap bit set. Records released
-after the re-enable but before the discard has finished are dropped and
-counted under counter 36. An error response to a burst issued before the
-re-enable clears LOG_CTRL.enable again, so logging stays off until a write
-of LOG_CTRL after the last of those responses. An error response in the same cycle as a write of
-LOG_CTRL wins.
+**Write errors.** A write response of SLVERR or DECERR is counted (counter
+37), sets cause 6 and LOG_STATUS bit 2, and clears LOG_CTRL.enable. No new
+burst is issued. Bursts already issued complete, and their responses are
+counted when they are errors but never move the write index. When the last
+response has arrived, the records still queued are discarded, and LOG_WR_INDEX
+stays at the first slot of the failed burst. The host re-enables logging by
+writing 1 to LOG_CTRL.enable, which clears LOG_STATUS bit 2. The next record
+is written at LOG_WR_INDEX, over the failed slots, with its gap bit set.
+Records released after the re-enable but before the discard has finished are
+dropped and counted under counter 36. An error response to a burst issued
+before the re-enable clears LOG_CTRL.enable again, so logging stays off until
+a write of LOG_CTRL that follows the last of those responses. An error
+response clears LOG_CTRL.enable at the rising edge after its handshake, so it
+overrides a write of LOG_CTRL whose ``s_axil_bvalid`` rises at the handshake
+edge or at that next edge.
 
 **AXI4 use.** The log uses only the write channels of ``m_axi``, and the
 loader and canary use only the read channels, so reads and writes never wait
@@ -1435,7 +1470,7 @@ table.
    * - 0x04
      - UNSUPPORTED
      - Command reserved in this build
-   * - 0x10 to 0x1C
+   * - 0x10 to 0x1F
      - Load errors
      - Section 10.8. A canary whose vector read returns SLVERR or DECERR
        answers 0x1B or 0x1C.
@@ -1567,7 +1602,7 @@ The header fields are listed in the table. Unlisted header bytes must be 0.
      - Shape 0 to 3
    * - 7
      - 1
-     - Flags, bit 0 early decision
+     - Flags, bit 0 early decision, bits 7:1 0
    * - 8
      - 4
      - Buy threshold B, signed, within 24 bits
@@ -1582,7 +1617,8 @@ The header fields are listed in the table. Unlisted header bytes must be 0.
 ---------------
 
 Entry t is a 16-bit word: type byte in bits 7:0, template entry count (0 to
-32) in bits 13:8, valid in bit 15. Valid entry t uses template t.
+32) in bits 13:8, valid in bit 15, and bit 14 must be 0. Valid entry t uses
+template t. The count and bit 14 are checked in every entry, valid or not.
 
 10.4 Quantizers
 ---------------
@@ -1594,7 +1630,8 @@ byte 8 (0 to 63). Bytes 9 to 15 must be 0.
 --------------
 
 Template t is at 0x480 + 128 t and entry e at 4 e within it. Entries at or
-beyond the type's entry count must be 0. The entry is a 32-bit word.
+beyond the entry count of type table entry t must be 0, also when the entry
+is not valid. The entry is a 32-bit word.
 
 .. list-table::
    :header-rows: 1
@@ -1651,7 +1688,16 @@ maximum leaf (bits 47:32). Bits 63:48 must be 0.
 
 The loader checks every image as it streams in. The bank is clean only when
 every check passes. When several checks fail, the status gives the one listed
-first in the table.
+first in the table. Code 0x11 is a refusal of section 11.2 rather than a
+load check. It is tested when mdl takes the command, ahead of the BAD_ARG and
+BUSY refusals, so a load refused with it issues no read and leaves the bank's
+flags and its previous-bank mark unchanged. The checks below it run on every
+load that has started.
+
+A read response other than OKAY stops the image. No read is issued after it,
+the reads in flight are drained and their data is dropped, and the status is
+0x1B or 0x1C for the first such response in image order (SLVERR or DECERR),
+whatever the later ones are.
 
 .. list-table::
    :header-rows: 1
@@ -1659,22 +1705,29 @@ first in the table.
    * - Code
      - Check
    * - 0x11
-     - Length equal to 29,824, checked before any read
+     - Length equal to 29,824 (a refusal, no read issued)
    * - 0x1B, 0x1C
      - Every read returned OKAY (SLVERR, DECERR)
    * - 0x10
      - CRC-32 (the zlib polynomial) of the whole image equal to DESC4
    * - 0x12
-     - Magic, version, reserved header bytes, EWMA k
+     - Magic, version, shape 0 to 3, flag bits 7:1 0, EWMA k 0 to 15, header
+       bytes 17 to 63 0, and the reserved bytes 0x60 to 0x7F 0
    * - 0x13
      - Thresholds within 24 bits and S < B
    * - 0x14
-     - Type table: counts up to 32, type bytes of valid entries distinct
+     - Type table: in every entry the count up to 32 and bit 14 0, and the
+       type bytes of valid entries distinct
    * - 0x15
-     - Templates: kinds, widths, fields in order of their last byte, at most
-       one field per role, derived select 0 to 5 and each at most once,
-       derived entries need a key field and selects 3 and 4 a price field,
-       every feature id at most once, unused entries 0
+     - Templates, all 16 of them: entries below the count of kind 1 to 3 and
+       entries from the count on 0. Fields, land 0 included, in order of their
+       last byte (offset + width - 1, equal allowed) and at most one field per
+       role. Derived and constant entries with land 1 and bits 22:16 0.
+       Derived selects (bits 15:0) 0 to 5, each at most once, a key field for
+       any derived entry and a price field for selects 3 and 4. The feature
+       ids of landing fields, derived and constant entries distinct. Every
+       width of a field (1 to 8 bytes) and every constant value is legal, and
+       the feature id of a field with land 0 is not checked
    * - 0x16
      - Quantizers: shift 0 to 63, reserved bytes 0
    * - 0x17
@@ -1767,14 +1820,15 @@ it is refused.
 
 A load or a canary runs until its status is written, and model commands behind
 it wait in the queue, unless an urgent command stops the canary (section
-11.4). A load's status is written only after every table write
-of the image has landed, so a canary or commit behind it sees the whole bank.
-Nothing waits behind an armed switch: a load and a canary are refused while a
-switch is armed, so a stopped feed can never hold the queue. A load clears the
-bank's previous-bank mark at its start, whatever its outcome, so a rollback to
-that bank is refused from then on. A model command runs only in a cycle
-without a message start, and it sees the bank state left by every earlier
-message start.
+11.4). A load's status is written only after every table write of the image
+has landed, so a canary or commit behind it sees the whole bank. Nothing waits
+behind an armed switch: a load and a canary are refused while a switch is
+armed, so a stopped feed can never hold the queue. A load that is not refused
+clears the bank's previous-bank mark at its start, whatever the outcome of its
+load checks, so a rollback to that bank is refused from then on. A refused
+load (0x11, BAD_ARG or BUSY) issues no read and changes no flag of its bank. A
+model command runs only in a cycle without a message start, and it sees the
+bank state left by every earlier message start.
 
 A rollback while a commit is armed replaces that commit. With two banks the
 previous bank, when intact, is the bank the commit targets, so the rollback
@@ -1818,6 +1872,17 @@ After the first mismatch, or a read error, no vector is started, and the
 status is written once every vector context has returned and the read in
 flight has ended, so no vector still uses the bank when the next command
 starts.
+
+A read error is seen when the failing vector read has ended. The vectors that
+had started by then run to their end, unless a frame start abandons them, and
+are compared and counted, and a vector still waiting in the buffer is not run.
+After a read error on the read of vector j, CANARY_CHECKED therefore reads j -
+1 or j (0 for j = 0), and CANARY_INDEX, CANARY_EXPECTED and CANARY_SCORE read
+0. When a compared vector mismatches, the status is MISMATCH for it, whether
+the read error came before or after the comparison, so a mismatch at an index
+below j - 1 always gives MISMATCH. A read error gives 0x1B or 0x1C for the
+first response other than OKAY, as for a load (section 10.8), and the detail
+byte is 0.
 
 11.4 Canary stop
 ----------------
@@ -2024,6 +2089,6 @@ The table gives the outcome wherever two requests can meet on one resource.
      - The check uses the index in force one cycle after the record's retire
        beat (section 8.3).
    * - Log write error against a write of LOG_CTRL
-     - The error wins and LOG_CTRL.enable is 0.
+     - The error wins and LOG_CTRL.enable is 0 (section 8.3).
    * - Interrupt cause event against its clear
      - The cause stays set.

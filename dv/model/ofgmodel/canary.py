@@ -83,6 +83,13 @@ class Outcome:
     detail: int
     checked: int
     mismatch: Mismatch = None
+    spread: int = 0
+
+    def checked_counts(self):
+        """The CANARY_CHECKED values the outcome allows, None when open."""
+        if self.checked is None:
+            return None
+        return set(range(self.checked, self.checked + self.spread + 1))
 
     @property
     def passed(self):
@@ -116,6 +123,22 @@ class CanaryRun:
         if self.mismatch is not None and self.mismatch.index < compared:
             return True
         return compared >= self.count
+
+    def read_failed(self, failed, code):
+        """Outcome of a read error on vector failed, None when it is open.
+
+        Every vector below failed - 1 has ended before that read starts and is
+        compared. Vector failed - 1 is compared only when it had started by the
+        end of the failing read, so it may or may not count, and a mismatch
+        there may or may not be found.
+        """
+        if not 0 <= failed < self.count:
+            raise ValueError(f"read error on vector {failed} of {self.count}")
+        if self.mismatch is not None and self.mismatch.index < failed - 1:
+            return self.finished()
+        if self.mismatch is not None and self.mismatch.index == failed - 1:
+            return None
+        return Outcome(code, 0, max(failed - 1, 0), None, 1 if failed else 0)
 
     def stopped(self, compared):
         """Outcome of a stop once compared vectors have been compared."""

@@ -10,7 +10,7 @@ from .canary import CanaryRun, Outcome
 from .ensemble import decide, early_decision_step, resolution_steps
 from .feed import FeedConfig, split_datagram
 from .frames import RxConfig, rx_check
-from .image import LoadError, parse_image
+from .image import IMAGE_BYTES, LoadError, parse_image
 from .instruments import InstrumentMap
 from .profile import message_features
 
@@ -148,7 +148,13 @@ class Engine:
         self.canary_outcome = None
 
     # commands ---------------------------------------------------------------
-    def load(self, bank, image, length=None, crc=None):
+    def load(self, bank, image, length=None, crc=None, source=0):
+        """Status of an mdl_load; a refused load leaves every bank flag alone."""
+        length = len(image) if length is None else length
+        if length != IMAGE_BYTES:
+            return p.OFG_LD_LENGTH
+        if source & 0xF:
+            return p.OFG_ST_BAD_ARG
         if self.active == bank or self.armed is not None:
             return p.OFG_ST_BUSY
         self.banks[bank] = Bank()
@@ -301,7 +307,7 @@ class Engine:
         op, tag, bank = command.op, command.tag, command.bank
         code = None
         if op == p.OFG_OP_MDL_LOAD:
-            code = self.load(bank, command.image, command.length, command.crc)
+            code = self.load(bank, command.image, command.length, command.crc, command.source)
         elif op == p.OFG_OP_MDL_CANARY:
             count = len(command.vectors) if command.count is None else command.count
             code = self.canary_refusal(bank, count, command.source)

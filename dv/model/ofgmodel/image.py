@@ -17,6 +17,7 @@ IMAGE_BYTES = p.OFG_IMG_BYTES
 LANES = GROUP_LANES
 LIST_RECORDS = 128
 DRIVING_MAX = p.OFG_DRIVING_MAX
+TYPE_RESERVED_BIT = 14
 
 LD_OK = 0x00
 
@@ -264,28 +265,32 @@ def parse_image(image, length=None, crc=None):
 
     magic, version, shape, flags, buy, sell, ewma_k = struct.unpack_from(
         "<IHBBiiB", image, p.OFG_IMG_HEADER)
-    reserved = image[p.OFG_HDR_EWMA_K + 1:p.OFG_IMG_TYPES]
+    reserved = (image[p.OFG_HDR_EWMA_K + 1:p.OFG_IMG_TYPES]
+                + image[p.OFG_IMG_TYPES + 2 * TYPES:p.OFG_IMG_QUANT])
     _check(magic == p.OFG_IMG_MAGIC and version == p.OFG_IMG_VERSION, p.OFG_LD_HEADER, "magic")
     _check(not any(reserved) and ewma_k <= 15, p.OFG_LD_HEADER, "header field")
-    _check(shape <= 3, p.OFG_LD_HEADER, "shape")
+    _check(shape <= 3 and flags >> 1 == 0, p.OFG_LD_HEADER, "shape or flags")
     _check(-(1 << 23) <= sell < buy < (1 << 23), p.OFG_LD_THRESHOLD, "thresholds")
     depth = shape_depth(shape)
     per_group = shape_trees_per_group(shape)
 
-    # types, then templates
-    valid_types = []
+    # types, then templates; a template is checked against its count whether
+    # its type is valid or not
+    type_words = []
     codes = set()
     for index in range(TYPES):
         (word,) = struct.unpack_from("<H", image, p.OFG_IMG_TYPES + 2 * index)
-        if not (word >> p.OFG_TYPE_VALID_BIT) & 1:
-            continue
         code = (word >> p.OFG_TYPE_CODE_LSB) & 0xFF
         count = (word >> p.OFG_TYPE_COUNT_LSB) & 0x3F
-        _check(code not in codes and count <= TEMPLATE_ENTRIES, p.OFG_LD_TYPES, "type table")
-        codes.add(code)
-        valid_types.append((index, code, count))
+        valid = bool((word >> p.OFG_TYPE_VALID_BIT) & 1)
+        _check(count <= TEMPLATE_ENTRIES and not (word >> TYPE_RESERVED_BIT) & 1,
+               p.OFG_LD_TYPES, "type entry")
+        if valid:
+            _check(code not in codes, p.OFG_LD_TYPES, "type byte twice")
+            codes.add(code)
+        type_words.append((index, code, count, valid))
     types = [None] * TYPES
-    for index, code, count in valid_types:
+    for index, code, count, valid in type_words:
         entries = []
         base = p.OFG_IMG_TEMPLATE + index * 4 * TEMPLATE_ENTRIES
         for position in range(TEMPLATE_ENTRIES):
@@ -295,7 +300,8 @@ def parse_image(image, length=None, crc=None):
             else:
                 _check(word == 0, p.OFG_LD_TEMPLATE, "entry past the count")
         _check_template(entries)
-        types[index] = MessageType(code, entries)
+        if valid:
+            types[index] = MessageType(code, entries)
 
     quantizers = []
     for feature in range(FEATURES):
@@ -401,7 +407,13 @@ def _check_template(entries):
             if entry.role:
                 _check(entry.role not in roles, p.OFG_LD_TEMPLATE, "role twice")
                 roles.add(entry.role)
-        elif entry.kind == KIND_DERIVED:
+            if not entry.land:
+                continue
+        else:
+            # derived and constant entries land, and their bits 22:16 are 0
+            _check(entry.land and entry.role == 0 and not entry.signed and not entry.little
+                   and entry.width == 1, p.OFG_LD_TEMPLATE, "derived or constant bits")
+        if entry.kind == KIND_DERIVED:
             _check(entry.arg <= 5 and entry.arg not in selects and has_key, p.OFG_LD_TEMPLATE,
                    "derived select")
             _check(entry.arg not in (3, 4) or has_price, p.OFG_LD_TEMPLATE, "derived price")

@@ -246,3 +246,20 @@ def test_vector_list_shorter_than_count_is_caller_error():
         run.stopped(3)
     assert run.stopped(2).code == p.OFG_ST_OK
     assert Vector([0] * 64, 5).encode()[128:131] == bytes([5, 0, 0])
+
+
+def test_read_error_outcomes(profiles):
+    vectors = vectors_of(profiles[1], 6)
+    run = CanaryRun.of(profiles[1], vectors, 1, 9)
+    first = run.read_failed(0, p.OFG_LD_SLVERR)
+    assert (first.code, first.detail, first.checked_counts()) == (p.OFG_LD_SLVERR, 0, {0})
+    later = run.read_failed(4, p.OFG_LD_DECERR)
+    assert (later.code, later.checked_counts()) == (p.OFG_LD_DECERR, {3, 4})
+    assert not later.passed
+
+    # a mismatch below the vector before the failing read decides the status
+    spoiled = CanaryRun.of(profiles[1], spoil(vectors, 1), 1, 9)
+    assert spoiled.read_failed(4, p.OFG_LD_SLVERR).code == p.OFG_ST_MISMATCH
+    assert spoiled.read_failed(4, p.OFG_LD_SLVERR).mismatch.index == 1
+    assert spoiled.read_failed(2, p.OFG_LD_SLVERR) is None
+    assert spoiled.read_failed(1, p.OFG_LD_SLVERR).code == p.OFG_LD_SLVERR

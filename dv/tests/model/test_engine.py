@@ -174,3 +174,27 @@ def test_key_counts_as_needed():
     (message,) = engine.frame(frame, stamp=10).messages
     assert message.key_byte == 4 and message.needed_byte >= message.key_byte
     assert message.needed_byte == max(message.full_byte, message.key_byte)
+
+
+def test_load_refusals_in_order_keep_the_bank():
+    engine, profile, image = loaded_engine()
+    assert engine.commit(0, tag=1, force=True) is None
+    engine.frame(frame_of(engine, profile, random.Random(4), 10, [0x100]), stamp=100)
+    engine.load(1, image, len(image), image_crc(image))
+    assert engine.commit(1, tag=2, force=True) is None
+    engine.frame(frame_of(engine, profile, random.Random(5), 20, [0x100]), stamp=200)
+    assert (engine.active, engine.previous) == (1, 0)
+
+    # length, then source alignment, then BUSY, and none of them clears a flag
+    crc = image_crc(image)
+    assert engine.load(1, image, len(image) + 16, crc, source=4) == p.OFG_LD_LENGTH
+    assert engine.load(1, image, len(image), crc, source=4) == p.OFG_ST_BAD_ARG
+    assert engine.load(1, image, len(image), crc) == p.OFG_ST_BUSY
+    assert engine.load(0, image, len(image) - 16, crc) == p.OFG_LD_LENGTH
+    assert engine.load(0, image, len(image), crc, source=8) == p.OFG_ST_BAD_ARG
+    assert engine.banks[0].clean and engine.previous == 0
+
+    # a load that starts clears the previous-bank mark whatever its checks give
+    assert engine.load(0, image, len(image), crc ^ 1) == p.OFG_LD_CRC
+    assert not engine.banks[0].clean and engine.previous is None
+    assert engine.rollback(tag=3) == p.OFG_ST_NO_PREVIOUS

@@ -214,3 +214,69 @@ def test_place_nodes_default_order():
     placement = place_nodes(profile.ensemble)
     image, _same = build_image(profile, placement=placement)
     assert load_code(image) == 0
+
+
+def edited(image, offset, form, value):
+    data = bytearray(image)
+    struct.pack_into(form, data, offset, value)
+    return bytes(data)
+
+
+def test_header_checks_cover_shape_flags_and_reserved_bytes():
+    image, _placement = build_image(standard_profile(0, seed=6))
+    assert load_code(edited(image, p.OFG_HDR_SHAPE, "<B", 4)) == p.OFG_LD_HEADER
+    assert load_code(edited(image, p.OFG_HDR_FLAGS, "<B", 2)) == p.OFG_LD_HEADER
+    assert load_code(edited(image, 0x7F, "<B", 1)) == p.OFG_LD_HEADER
+    assert load_code(edited(image, 0x60, "<B", 1)) == p.OFG_LD_HEADER
+
+
+def test_type_table_checks_every_entry():
+    profile = standard_profile(0, seed=7)
+    image, _placement = build_image(profile)
+    free = next(index for index, entry in enumerate(profile.types) if entry is None)
+    at = p.OFG_IMG_TYPES + 2 * free
+    assert load_code(edited(image, at, "<H", 33 << 8)) == p.OFG_LD_TYPES
+    assert load_code(edited(image, at, "<H", 1 << 14)) == p.OFG_LD_TYPES
+    assert load_code(edited(image, at, "<H", 0x00FF)) == 0
+
+    # a type that is not valid still has its template checked against its count
+    template = p.OFG_IMG_TEMPLATE + 128 * free
+    assert load_code(edited(image, template, "<I", 0x4080_0000)) == p.OFG_LD_TEMPLATE
+    counted = edited(edited(image, at, "<H", 1 << 8), template, "<I", 0x4080_0000)
+    assert load_code(counted) == 0
+    assert load_code(edited(image, at, "<H", 1 << 8)) == p.OFG_LD_TEMPLATE
+
+
+def test_template_entry_bits():
+    profile = standard_profile(0, seed=8)
+    image, _placement = build_image(profile)
+    valid = next(index for index, entry in enumerate(profile.types) if entry is not None)
+    entries = profile.types[valid].entries
+    base = p.OFG_IMG_TEMPLATE + 128 * valid
+
+    def word(position):
+        return struct.unpack_from("<I", image, base + 4 * position)[0]
+
+    # derived and constant entries land and keep bits 22:16 at 0
+    for position, entry in enumerate(entries):
+        if entry.kind == KIND_DERIVED or entry.kind == 3:
+            for bits in (1 << 16, 1 << 19, 1 << 20, 1 << 21):
+                assert load_code(edited(image, base + 4 * position, "<I",
+                                        word(position) | bits)) == p.OFG_LD_TEMPLATE
+            assert load_code(edited(image, base + 4 * position, "<I",
+                                    word(position) & ~(1 << 23))) == p.OFG_LD_TEMPLATE
+
+    # every field width loads when the fields stay in order of their last byte
+    fields = [position for position, entry in enumerate(entries)
+              if entry.kind == 1 and entry.land and not entry.role]
+    last = fields[-1]
+    assert all(entries[last].last_byte >= entry.last_byte for entry in entries if entry.kind == 1)
+    for width in range(8):
+        moved = (word(last) & ~(7 << 16) & ~0xFFFF) | width << 16 | (entries[last].last_byte + 1)
+        assert load_code(edited(image, base + 4 * last, "<I", moved)) == 0, width
+
+    # the feature id of a field that does not land is not checked
+    key = next(position for position, entry in enumerate(entries) if not entry.land)
+    taken = entries[fields[0]].feature
+    shared = (word(key) & ~(0x3F << 24)) | taken << 24
+    assert load_code(edited(image, base + 4 * key, "<I", shared)) == 0

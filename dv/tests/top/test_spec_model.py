@@ -9,7 +9,8 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from ofgmodel import host
-from ofgmodel.canary import VECTOR_BYTES, Vector, passing_vectors, spoil, vector_memory
+from ofgmodel.canary import (VECTOR_BYTES, CanaryRun, Vector, passing_vectors, spoil,
+                             vector_memory)
 from ofgmodel.corrupt import bad_images
 from ofgmodel.engine import Bank
 from ofgmodel.ensemble import random_ensemble
@@ -83,11 +84,13 @@ IRQ_CANARY = 4
 IMAGE_BYTES = 29_824
 HDR_VERSION = 4
 HDR_SHAPE = 6
+HDR_FLAGS = 7
 HDR_BUY = 8
 HDR_SELL = 12
 HDR_EWMA_K = 16
 HEADER_BYTES = 64
 TYPES_AT = 0x0040
+RESERVED_AT = 0x0060
 QUANT_AT = 0x0080
 TEMPLATE_AT = 0x0480
 DIRECTORY_AT = 0x0C80
@@ -348,6 +351,9 @@ async def refused_load(tb, ports, bank, image, code, what, length=IMAGE_BYTES, o
     the bank state of the model kept."""
     address = load_address(tb)
     tb.ram.write(address, image)
+    model_code = tb.model.load(bank, image, length, image_crc(image), address + offset)
+    if model_code != code:
+        tb.board.error(f"{what}: model gives {model_code:#04x}, specification {code:#04x}")
     words = load_words(tb, bank, address + offset, length, image_crc(image))
     reads = len(ports.reads)
     _status, raised = await cause_after(tb, IRQ_LOAD, lambda: expect(tb, words, code, what))
@@ -652,11 +658,17 @@ async def test_canary_read_errors(dut):
     await tb.load(1, second)
     await canary(tb, 1, vectors_for(tb, second, 3), OK)
 
-    # error on the first or the last of four vectors, every score right
-    cases = [(SLVERR, LD_SLVERR, 0), (DECERR, LD_DECERR, 0), (SLVERR, LD_SLVERR, 3),
-             (DECERR, LD_DECERR, 2)]
-    for number, (response, code, index) in enumerate(cases):
+    # error on the first, a middle or the last of four vectors, every score
+    # right; a spoiled vector 0 below an error on vector 3 gives the mismatch
+    cases = [(SLVERR, LD_SLVERR, 0, None), (DECERR, LD_DECERR, 0, None),
+             (SLVERR, LD_SLVERR, 3, None), (DECERR, LD_DECERR, 2, None),
+             (SLVERR, LD_SLVERR, 1, None), (DECERR, LD_DECERR, 3, 0)]
+    for number, (response, error_code, index, spoiled) in enumerate(cases):
         vectors = vectors_for(tb, second, 4)
+        if spoiled is not None:
+            vectors = spoil(vectors, spoiled)
+        outcome = CanaryRun.of(second, vectors, 1, None).read_failed(index, error_code)
+        code = outcome.code
         source = CANARY_AT + CANARY_STRIDE * (number + 1)
         tb.ram.write(source, vector_memory(vectors))
         start = source + VECTOR_BYTES * index
@@ -670,12 +682,27 @@ async def test_canary_read_errors(dut):
         registers = await canary_registers(tb)
         tb.log.info("%s: code %#04x, CANARY_* %s, error beats %d", what, status.code,
                     [hex(value) for value in registers], window.hits)
-        if window.hits < 1:
+        if window.hits < 1 and outcome.mismatch is None:
             tb.board.error(f"{what}: the error beat was never read")
         if owed:
             tb.board.error(f"{what}: {owed} beats still owed at the status word")
-        if registers[:3] != [0, 0, 0]:
-            tb.board.error(f"{what}: mismatch registers {registers[:3]} with no mismatch")
+        if outcome.mismatch is None:
+            if registers[:3] != [0, 0, 0]:
+                tb.board.error(f"{what}: mismatch registers {registers[:3]} with no mismatch")
+            if registers[3] not in outcome.checked_counts():
+                tb.board.error(f"{what}: CANARY_CHECKED {registers[3]}, expected one of "
+                               f"{sorted(outcome.checked_counts())}")
+        else:
+            mismatch = outcome.mismatch
+            wanted = [0x8000_0000 | mismatch.index, mismatch.expected & MASK,
+                      mismatch.score & MASK]
+            if registers[:3] != wanted or status.detail != mismatch.index:
+                tb.board.error(f"{what}: detail {status.detail}, mismatch registers "
+                               f"{[hex(value) for value in registers[:3]]}, expected "
+                               f"{[hex(value) for value in wanted]}")
+            if registers[3] not in (mismatch.index + 1, mismatch.index + 2):
+                tb.board.error(f"{what}: CANARY_CHECKED {registers[3]} after a mismatch at "
+                               f"{mismatch.index}")
         if not raised:
             tb.board.error(f"{what}: canary-done cause not set")
         await check_state(tb, what)
@@ -1047,6 +1074,9 @@ def single_faults(image, profile):
         faults.append((name, data, code))
 
     add("version 3", edited(image, (HDR_VERSION, "<H", 3)), LD_HEADER)
+    add("shape 4", edited(image, (HDR_SHAPE, "<B", 4)), LD_HEADER)
+    add("flags bit 1", edited(image, (HDR_FLAGS, "<B", 2)), LD_HEADER)
+    add("reserved byte 0x60", edited(image, (RESERVED_AT, "<B", 1)), LD_HEADER)
     add("last header byte", edited(image, (HEADER_BYTES - 1, "<B", 1)), LD_HEADER)
     add("sell below 24 bits", edited(image, (HDR_SELL, "<i", -(1 << 23) - 1)), LD_THRESHOLD)
     add("sell above buy", edited(image, (HDR_BUY, "<i", -(1 << 23)),
@@ -1055,6 +1085,10 @@ def single_faults(image, profile):
 
     word = word_at(image, TYPES_AT, "<H")
     add("type count 33", edited(image, (TYPES_AT, "<H", (word & ~0x3F00) | (33 << 8))), LD_TYPES)
+    spare_type = next(index for index, entry in enumerate(profile.types) if entry is None)
+    spare_at = TYPES_AT + 2 * spare_type
+    add("count 33 in an invalid type", edited(image, (spare_at, "<H", 33 << 8)), LD_TYPES)
+    add("type bit 14 in an invalid type", edited(image, (spare_at, "<H", 1 << 14)), LD_TYPES)
 
     # templates of type 0
     count = len(profile.types[0].entries)
@@ -1076,6 +1110,14 @@ def single_faults(image, profile):
     add("derived select 6",
         edited(image, (derived_offset, "<I", (word_at(image, derived_offset) & ~0xFFFF) | 6)),
         LD_TEMPLATE)
+    add("derived width 2",
+        edited(image, (derived_offset, "<I", word_at(image, derived_offset) | (1 << 16))),
+        LD_TEMPLATE)
+    add("constant with land 0",
+        edited(image, (constant_offset, "<I", word_at(image, constant_offset) & ~(1 << 23))),
+        LD_TEMPLATE)
+    add("entry in an invalid type's template",
+        edited(image, (template_word(spare_type, 0), "<I", word)), LD_TEMPLATE)
 
     add("quantizer byte 15", edited(image, (QUANT_AT + 16 * 20 + 15, "<B", 1)), LD_QUANT)
 
@@ -1142,6 +1184,22 @@ async def test_load_table_faults(dut):
         if window.hits != 1:
             tb.board.error(f"{response.name} at byte {offset:#x}: {window.hits} error beats")
         await check_state(tb, f"{response.name} at byte {offset:#x}")
+
+    # SLVERR and DECERR in one burst: the first in beat order gives the code
+    for first, second, code in ((SLVERR, DECERR, LD_SLVERR), (DECERR, SLVERR, LD_DECERR)):
+        address = load_address(tb)
+        tb.ram.write(address, image)
+        windows = [ErrorWindow(tb.ram, address + 0x30, address + 0x40, first),
+                   ErrorWindow(tb.ram, address + 0x60, address + 0x70, second)]
+        words = load_words(tb, 1, address, IMAGE_BYTES, image_crc(image))
+        what = f"{first.name} at byte 0x30, {second.name} at byte 0x60"
+        await expect(tb, words, code, what)
+        for window in reversed(windows):
+            window.remove()
+        tb.model.banks[1] = Bank()
+        if [window.hits for window in windows] != [1, 1]:
+            tb.board.error(f"{what}: error beats {[window.hits for window in windows]}")
+        await check_state(tb, what)
     await check_accounting(tb)
     check_raw_words(tb)
     await tb.finish()
@@ -1156,19 +1214,17 @@ async def test_load_template_faults(dut):
         if code == LD_TEMPLATE:
             await load_refused_image(tb, name, data, code)
 
-    # shape 4: no check code is named for it, so only the refusal is checked
+    # a field that does not land may share its feature id with one that does
     await tb.load(1, profile)
-    data = edited(image, (HDR_SHAPE, "<B", 4))
-    address = load_address(tb)
-    tb.ram.write(address, data)
-    words = load_words(tb, 1, address, IMAGE_BYTES, image_crc(data))
-    await tb.doorbell(words)
-    status = await tb.wait_status((words[0] >> 8) & 0xFF)
-    tb.log.info("shape 4: status %#04x", status.code)
-    if status.op != OP_LOAD or not LD_CRC <= status.code <= LD_RUN_SUM:
-        tb.board.error(f"shape 4: op {status.op} code {status.code:#04x}, not a load error")
-    tb.model.banks[1] = Bank()
-    await check_state(tb, "shape 4")
+    key, _entry = find_entry(profile, 1, land=False)
+    landing, _entry = find_entry(profile, 1, land=True)
+    key_word = word_at(image, template_word(0, key))
+    shared = (key_word & ~(0x3F << 24)) | (word_at(image, template_word(0, landing)) & (0x3F << 24))
+    data = edited(image, (template_word(0, key), "<I", shared))
+    if load_code(data) != OK:
+        tb.board.error(f"setup: model refuses the shared feature id with {load_code(data):#04x}")
+    await tb.load(1, image=data)
+    await check_state(tb, "feature id of a field that does not land")
 
     # every field at its limit loads clean
     wide = byte_fields_profile(0, 3214, types=2)

@@ -115,9 +115,10 @@ TIMING_FULL = 0x00C1_7A7A
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def test_map_status_latency(dut):
-    """A plain inst_map answers 3 cycles after ofg_ist takes it, one with a
-    move 11 and a MAP_FULL 9. The dispatch ahead of ofg_ist is the same for
-    every map command, so the differences are checked exactly."""
+    """A plain inst_map and an inst_unmap, NOT_MAPPED included, answer 3
+    cycles after ofg_ist takes them, an inst_map with a move 11 and a MAP_FULL
+    9. The dispatch ahead of ofg_ist is the same for every map command, so the
+    differences are checked exactly."""
     tb = Testbench(dut, seed=5101, watchdog=250_000)
     await tb.start()
     await ClockCycles(dut.clk, RESET_WALK)
@@ -147,10 +148,12 @@ async def test_map_status_latency(dut):
         latency[name] = await status_latency(tb, ports, command)
     tb.log.info("doorbell to irq, cycles: %s", latency)
 
-    # inst_unmap has no stated latency, so its figures are only logged
     base = latency["insert"]
     assert latency["update"] == latency["second insert"] == base, \
         f"inst_map without a move: {latency}"
+    assert latency["unmap"] == latency["not mapped"] == base, \
+        f"inst_unmap answered {latency['unmap'] - base} and, with NOT_MAPPED, " \
+        f"{latency['not mapped'] - base} cycles after a plain inst_map, expected 0 (3 against 3)"
     assert latency["move"] - base == 8, \
         f"move answered {latency['move'] - base} cycles after a plain inst_map, expected 8 " \
         f"(11 against 3)"
@@ -767,8 +770,8 @@ async def test_map_and_messages_meet_at_walk_end(dut):
     """A bank is loaded and armed during the walk, datagrams on the key wait
     in the payload FIFO and an inst_map of the key waits in the queue. No
     message starts before the walk ends, so the armed commit switches at the
-    first one, and every message sees the map wholly before or wholly after
-    the edit."""
+    first one, and the edit enters the map lookup ahead of every waiting
+    message."""
     tb = Testbench(dut, seed=5108, watchdog=150_000)
     profile = all_buy_profile(3, seed=5108)
     dut.rst_n.value = 0
@@ -822,6 +825,9 @@ async def test_map_and_messages_meet_at_walk_end(dut):
         status = await tb.wait_status(other)
         assert status.code == ST_OK, f"setup: command tag {other} answered {status.code:#04x}"
     assert "armed" in seen, "setup: commit not armed before the walk ended"
+    assert 0 in cuts, \
+        f"the inst_map that waited for the walk is not ahead of every waiting message " \
+        f"(consistent cuts {cuts[:4]} of {total})"
     assert seen["early"] == {8: 0, 11: 0, 24: 0}, \
         f"messages started {seen['early'][8]}, without a bank {seen['early'][11]}, retired " \
         f"{seen['early'][24]} during the walk, expected none"

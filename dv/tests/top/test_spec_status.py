@@ -950,11 +950,13 @@ async def test_reset_mid_traffic_status(dut):
     if not tb.xgmii.active:
         wrong.append("setup: the cut frame ended before the release")
 
+    # The release is the second edge after rst_n rose, edge risen + 2, and a
+    # read with its address handshake at release + k returns k - 1.
     value, _resp = await tb.read(CYCLE_LO)
     await ClockCycles(dut.clk, 2)
     _address, since, done, _value = next(read for read in reversed(watch.reads)
                                          if read[0] == CYCLE_LO)
-    if not since - risen - 3 <= value <= done - risen + 1:
+    if not since - risen - 3 <= value <= done - risen - 4:
         wrong.append(f"CYCLE_LO {value} read between cycles {since - risen} and {done - risen} "
                      f"after rst_n rose")
     while tb.xgmii.active:
@@ -1076,13 +1078,15 @@ async def test_log_reenable_before_discard(dut):
                      f"{len(responses)} responses, counter 34 {delta[LOG_WRITTEN]}, "
                      f"LOG_WR_INDEX {index_after} (was {index_before})")
 
-    # Each error response clears LOG_CTRL.enable, so the responses that came
-    # after the re-enable may have stopped logging again; enable once more.
+    # The held responses came long after the re-enable, and each error
+    # response clears LOG_CTRL.enable again, so logging is off until enabled.
     control, _resp = await tb.read(LOG_CTRL)
     status, _resp = await tb.read(LOG_STATUS)
     tb.log.info("after the discard LOG_CTRL %#x LOG_STATUS %#x", control, status)
-    if (control & 1, status & LOG_STOPPED) not in ((1, 0), (0, LOG_STOPPED)):
-        wrong.append(f"after the discard LOG_CTRL {control:#x} with LOG_STATUS {status:#x}")
+    if (control & 1, status & LOG_STOPPED) != (0, LOG_STOPPED):
+        wrong.append(f"after the discard LOG_CTRL {control:#x} with LOG_STATUS {status:#x}, "
+                     f"expected enable 0 and bit 2 set after error responses to bursts issued "
+                     f"before the re-enable")
     await tb.write(LOG_CTRL, 1)
 
     # the next record lands at the failed slot with its gap bit

@@ -133,7 +133,7 @@ which the trigger's `tvalid` rises.
 | Line and branch coverage per unit | 90 % of lines and branches | every unit met: lines 96.0 % (csr) to 100 %, branches 96.8 % (trg) to 100 %, over the 277 tests of every suite | `make coverage` |
 | Cover points of the verification plan | every point hit | 43 of 43 hit, the requirements' five corner cases included | `make coverage` |
 | Formal proofs at two trees of depth 2 and other small sizes | one epoch per message, early decisions that agree with the full score, at most σ + ρt triggers in any t cycles | 11 passed in 53 s in the CI run of the fourth row above: trg bucket bound, fsb, mdl, log FIFO, command queue FIFO and rx payload FIFO (depth 4) ownership and order, csr dispatch and credits, and the M37 equivalence unbounded; csr command order and urgent count bounded at depth 8; acc early decision bounded at depth 7; carry-save tree complete at 4 operands | `make formal` |
-| Synthesis of the full design, slow corner, 2.56 ns | 0 ps or more | on commit 26fe47d: 2,814,434 cells and 280 macros in 431,863 µm², worst setup +122.3 ps, no negative slack, worst hold +5.3 ps before layout; rx, trg, mdl and csr have changed since and meet alone (`make synth SYNTH_TOP=<unit>`); per-unit figures below | `make synth` |
+| Synthesis of the full design, slow corner, 2.56 ns | 0 ps or more | on commit fac425e: 2,822,921 cells and 280 macros in 433,530 µm², worst setup +215.5 ps, no negative slack, worst hold +5.3 ps before layout; msg, mdl, trg, csr and cmp have changed since, and trg, csr and cmp at its layout size meet alone (`make synth SYNTH_TOP=<unit>`); per-unit figures below | `make synth` |
 | Gate-level simulation | netlist leaves reset from X with every control output known, passes one top-level test | every control output known in the 5,000 cycles after reset for all ten unit netlists of commit 94ad3db (ofg_cmp at two groups of eight lanes); top.test_smoke::test_smoke passes on ofg_top with the nine other unit netlists (352,103 cells) and ofg_cmp as RTL | `make gls` |
 
 `make pnr` runs the flow unit by unit from `syn/pnr/config.mk` and
@@ -246,62 +246,62 @@ when a section of the tool output is missing or cannot be read. A break that
 node-record arrays of 64 × 92 bits are the only such case, because every word
 is read in the same cycle.
 
-The table gives the figures of `make synth` on commit 26fe47d. Elaboration and synthesis took 29 minutes and the
-timing in OpenSTA 12 minutes, 41 minutes in all, with a peak of 12.7 GB. OpenSTA needs that
-much free memory, and the kernel stopped it once in an earlier run when less
-was left beside other jobs.
+The table gives the figures of `make synth` on commit fac425e. The run took
+87 minutes with a peak of 12.7 GB while a layout and test builds shared the
+machine. The earlier run on commit 26fe47d took 41 minutes on a quieter
+machine. OpenSTA needs 12.7 GB of free memory, and the kernel stopped it once
+in an earlier run when less was left beside other jobs.
 
 | Unit | Cells | Macros | Area µm² | Setup inside | Setup entering | Hold | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| ofg_acc | 22,435 | 32 fakeram7_128x64 | 13,737 | +352.6 ps | +188.7 ps | +78.3 ps | `make synth` |
-| ofg_cmp | 2,463,218 | none | 307,930 | +742.9 ps | +1,365.7 ps | +68.4 ps | `make synth` |
-| ofg_csr | 37,657 | none | 5,661 | +1,596.6 ps | +1,190.4 ps | +18.9 ps | `make synth` |
-| ofg_fsb | 19,532 | 56 fakeregfile_128x64 | 17,848 | +780.3 ps | +188.7 ps | +67.2 ps | `make synth` |
-| ofg_ist | 59,794 | 156 fakeregfile_128x64 | 50,100 | +313.6 ps | +1,181.7 ps | +67.2 ps | `make synth` |
+| ofg_acc | 22,218 | 32 fakeram7_128x64 | 13,709 | +288.1 ps | +216.5 ps | +78.3 ps | `make synth` |
+| ofg_cmp | 2,466,808 | none | 309,326 | +795.6 ps | +1,340.2 ps | +68.4 ps | `make synth` |
+| ofg_csr | 39,998 | none | 5,731 | +1,554.3 ps | +1,189.3 ps | +18.9 ps | `make synth` |
+| ofg_fsb | 19,504 | 56 fakeregfile_128x64 | 17,844 | +786.3 ps | +216.5 ps | +67.2 ps | `make synth` |
+| ofg_ist | 61,396 | 156 fakeregfile_128x64 | 50,226 | +694.5 ps | +1,241.3 ps | +67.2 ps | `make synth` |
 | ofg_log | 6,495 | 2 fakeregfile_128x64 | 1,484 | +1,547.4 ps | +1,306.8 ps | +47.3 ps | `make synth` |
-| ofg_mdl | 49,276 | none | 6,897 | +1,289.4 ps | +245.8 ps | +42.5 ps | `make synth` |
-| ofg_msg | 114,430 | 24 fakeregfile_128x64 | 19,927 | +370.5 ps | +122.3 ps | +67.2 ps | `make synth` |
-| ofg_rx | 7,594 | 8 fakeregfile_128x64 | 3,249 | +1,628.1 ps | +392.9 ps | +5.3 ps | `make synth` |
-| ofg_trg | 33,998 | 2 fakeregfile_128x64 | 5,028 | +1,537.3 ps | +833.9 ps | +74.8 ps | `make synth` |
-| ofg_top | 2,814,434 | 280 | 431,863 | | +122.3 ps | +5.3 ps | `make synth` |
+| ofg_mdl | 48,848 | none | 6,837 | +1,241.2 ps | +215.5 ps | +42.6 ps | `make synth` |
+| ofg_msg | 115,518 | 24 fakeregfile_128x64 | 20,004 | +378.1 ps | +215.5 ps | +67.2 ps | `make synth` |
+| ofg_rx | 7,421 | 8 fakeregfile_128x64 | 3,223 | +1,527.7 ps | +491.5 ps | +5.3 ps | `make synth` |
+| ofg_trg | 34,710 | 2 fakeregfile_128x64 | 5,144 | +1,484.6 ps | +783.8 ps | +74.9 ps | `make synth` |
+| ofg_top | 2,822,921 | 280 | 433,530 | | +215.5 ps | +5.3 ps | `make synth` |
 
 The macros (32 fakeram7_128x64 and 248 fakeregfile_128x64) take 79,254 µm²
 of the area. Every path meets, with no negative slack in total. The worst
-path starts at the half-word index in rx and ends at the entry position in
-msg. Two earlier runs missed. The first missed by 3,046 ps on the profile
-write bus, which the loader decoded from its beat counter and fanned out
-unregistered to 90 inputs in five units. The bus now runs from an output
-register in the loader to one input register in each unit, with readies from
-flops. The second missed by 8.9 ps from the header decision in rx into msg,
-and the item word in rx is now chosen without that decision. The ready of the
-model commands to csr is now a flop as well.
+path, at +215.5 ps, runs from the message type register of msg through mdl
+and back to the landing-row registers of msg, and the next, at +216.5 ps, from
+the exit registers of cmp through acc to the retire context of fsb. Two runs before commit 26fe47d
+missed. The first missed by 3,046 ps on the profile write bus, which the
+loader decoded from its beat counter and fanned out unregistered to 90 inputs
+in five units. The bus now runs from an output register in the loader to one
+input register in each unit, with readies from flops. The second missed by
+8.9 ps from the header decision in rx into msg, and the item word in rx is now
+chosen without that decision.
 
-The RTL of ofg_rx, ofg_trg, ofg_mdl and ofg_csr has changed since commit
-26fe47d, and that of ofg_ist and ofg_msg is being changed, so the full-design
-table above is not yet that of the release. The table below gives
-`make synth SYNTH_TOP=<unit>` of each of the first four, before and after.
+The RTL of five units has changed since commit fac425e: msg (a loop index of
+its field walk, and no rx item taken before ist has finished its reset walk),
+mdl (a loop index), trg and csr (data registers without reset) and cmp (the
+oldest-context select and heap layout written once, and a parallel exit
+select). The full design has not been synthesized again since. The table
+below gives `make synth SYNTH_TOP=<unit>` of trg and csr before and after
+their change, and of cmp at its layout size (`OFG_PARAMS="GROUPS 1 LANES 4"`).
 It synthesizes the unit alone and times it at the slow corner against the
 unit port budgets of `syn/pnr/constraints.sdc`, so its entering figures are
 not comparable with those of the full-design table. Hold is reported only, as
 above. The 101 write-data pins of the ofg_trg register files are wired
 straight from its inputs, whose minimum delay of 20 ps falls short of the 50
-ps macro hold, so layout must repair them.
+ps macro hold, so layout must repair them. Flops without reset are mapped to
+DFFHQx4, which is only 4% smaller than DFFASRHQNx1, so trg and csr do not
+shrink in synthesis. The gain is 1,488 fewer loads on the reset net.
 
-| Unit | Commit | Cells | Macros | Area µm² | Setup inside | Setup entering | Hold | Make target |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| ofg_rx | 26fe47d | 7,449 | 8 fakeregfile_128x64 | 3,224 | +1,569.2 ps | +471.4 ps | +5.3 ps | `make synth SYNTH_TOP=ofg_rx` |
-| ofg_rx | 1e0b27b | 7,554 | 8 fakeregfile_128x64 | 3,239 | +1,636.5 ps | +373.3 ps | +5.3 ps | `make synth SYNTH_TOP=ofg_rx` |
-| ofg_trg | 26fe47d | 33,667 | 2 fakeregfile_128x64 | 4,995 | +1,548.6 ps | +902.9 ps | −13.8 ps | `make synth SYNTH_TOP=ofg_trg` |
-| ofg_trg | 1e0b27b | 32,946 | 2 fakeregfile_128x64 | 4,955 | +1,503.6 ps | +859.4 ps | −12.9 ps | `make synth SYNTH_TOP=ofg_trg` |
-| ofg_mdl | 26fe47d | 48,309 | none | 6,783 | +1,373.4 ps | +6.4 ps | +37.8 ps | `make synth SYNTH_TOP=ofg_mdl` |
-| ofg_mdl | 1e0b27b | 48,424 | none | 6,824 | +1,344.0 ps | +408.2 ps | +37.8 ps | `make synth SYNTH_TOP=ofg_mdl` |
-| ofg_csr | 26fe47d | 40,039 | none | 5,907 | +1,650.8 ps | +846.8 ps | +5.3 ps | `make synth SYNTH_TOP=ofg_csr` |
-| ofg_csr | 1e0b27b | 39,110 | none | 5,657 | +1,621.3 ps | +833.8 ps | +5.3 ps | `make synth SYNTH_TOP=ofg_csr` |
-
-The entering slack of ofg_mdl at 26fe47d (+6.4 ps) is the path from
-`msg_mdl_seq` to `mdl_msg_epoch`, which passes through both port budgets. Its
-switch is now decided by a borrow tree, and the epoch bits it flips are
-selected last.
+| Unit | Commit | Cells | Area µm² | Setup inside | Setup entering | Hold | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| ofg_trg | fac425e | 32,946 | 4,955 | +1,503.6 ps | +859.4 ps | −12.9 ps | `make synth SYNTH_TOP=ofg_trg` |
+| ofg_trg | 1a27008 | 33,717 | 5,005 | +1,545.1 ps | +901.3 ps | −13.1 ps | `make synth SYNTH_TOP=ofg_trg` |
+| ofg_csr | fac425e | 39,110 | 5,657 | +1,621.3 ps | +833.8 ps | +5.3 ps | `make synth SYNTH_TOP=ofg_csr` |
+| ofg_csr | 1a27008 | 39,046 | 5,707 | +1,579.4 ps | +814.2 ps | +5.3 ps | `make synth SYNTH_TOP=ofg_csr` |
+| ofg_cmp, `GROUPS 1 LANES 4` | fac425e | 37,540 | | | +741.4 ps at the exit outputs | | `make synth SYNTH_TOP=ofg_cmp` |
+| ofg_cmp, `GROUPS 1 LANES 4` | 1a27008 | 37,665 | | | +782.3 ps at the exit outputs | | `make synth SYNTH_TOP=ofg_cmp` |
 
 `make gls` runs outside CI, beside `make pnr`. Each unit is synthesized by the
 flow of `make synth` and simulated in Icarus 13 with the ASAP7 cell models of
