@@ -346,7 +346,7 @@ Failing tests stay in the suite and are listed with their reasons in
 
 - ofg_cmp compares every record a landing covers in the cycle after the push,
   two ports of 128 comparators in each group, so that a lane only picks result
-  bits. The unit is 2,463,218 cells (307,930 µm² in `make synth`), most of the
+  bits. The unit is 2,466,808 cells (309,326 µm² in `make synth`), most of the
   design's area. Its 16 node-record arrays stay in flops above the 4,096-bit
   macro threshold, because every word is read in the same cycle.
 - Each comparator group updates the vectors of two contexts per cycle, the
@@ -362,6 +362,9 @@ Failing tests stay in the suite and are listed with their reasons in
   free. Messages short enough to bring a key in every cycle hold an edit until
   the traffic leaves a free cycle. Back-to-back 32-byte messages leave a move
   13 cycles long.
+- The latency targets hold up to the line rate of 32-byte messages. Shorter
+  messages back to back arrive faster than one in four cycles, queue, and
+  exceed them (27 cycles for 23-byte messages on 128 trees).
 - A canary still makes no progress under sustained traffic, and without an
   urgent command queued the model commands behind it wait for it.
 - The early-decision proof of acc is bounded at depth 7, and the command order
