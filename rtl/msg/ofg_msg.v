@@ -293,6 +293,8 @@ module ofg_msg (
   wire [TABLES*START_W-1:0] info_start;
   wire [TABLES*NEED_W-1:0] info_need;
   wire [TABLES*SUM_W-1:0] summary;
+  wire rd_en0;
+  wire rd_en1;
   wire [OFG_TYPE_W+1:0] rd_addr0;
   wire [OFG_TYPE_W+1:0] rd_addr1;
   wire [OFG_LIST_ROW_W-1:0] rd_row0;
@@ -318,6 +320,8 @@ module ofg_msg (
       .info_start  (info_start),
       .info_need   (info_need),
       .summary     (summary),
+      .rd_en0      (rd_en0),
+      .rd_en1      (rd_en1),
       .rd_addr0    (rd_addr0),
       .rd_addr1    (rd_addr1),
       .rd_row0     (rd_row0),
@@ -467,6 +471,8 @@ module ofg_msg (
       .cut_step      (cut_step),
       .info_count    (info_count),
       .info_start    (info_start),
+      .rd_en0        (rd_en0),
+      .rd_en1        (rd_en1),
       .rd_addr0      (rd_addr0),
       .rd_addr1      (rd_addr1),
       .rd_row0       (rd_row0),
@@ -615,6 +621,11 @@ module ofg_msg (
   // ==========================================================================
   wire [LANDINGS*OFG_FEAT_W-1:0] slot_land;
 
+  // A table is read only for a field that can land in this beat. The announce
+  // valid is left out, because its output path is the longest of the unit and
+  // a read that is not used does no harm.
+  wire [LANDINGS-1:0] slot_read = {LANDINGS{fsb_msg_ann_ready}} & msg_fsb_ann_mask & ~slot_const;
+
   genvar g;
   generate
     for (g = 0; g < LANDINGS; g = g + 1) begin : g_quant
@@ -624,6 +635,7 @@ module ofg_msg (
           .pw_bank (quant_bank),
           .pw_feat (quant_feat),
           .pw_data (quant_data),
+          .read    (slot_read[g]),
           .bank    (slot_bank),
           .feat    (msg_fsb_ann_feat[OFG_FEAT_ID_W*g+:OFG_FEAT_ID_W]),
           .raw     (slot_raw[OFG_RAW_W*g+:OFG_RAW_W]),

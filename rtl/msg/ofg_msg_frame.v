@@ -173,18 +173,11 @@ module ofg_msg_frame (
   reg [3:0] seq_width_q;
   reg [7:0] type_off_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hdr_len_q   <= 8'd0;
-      seq_off_q   <= 8'd0;
-      seq_width_q <= 4'd0;
-      type_off_q  <= 8'd0;
-    end else begin
-      hdr_len_q   <= cfg_hdr_len;
-      seq_off_q   <= cfg_seq_off;
-      seq_width_q <= cfg_seq_width;
-      type_off_q  <= cfg_type_off;
-    end
+  always @(posedge clk) begin
+    hdr_len_q   <= cfg_hdr_len;
+    seq_off_q   <= cfg_seq_off;
+    seq_width_q <= cfg_seq_width;
+    type_off_q  <= cfg_type_off;
   end
 
   wire [REL_W-1:0] type_off = {9'd0, type_off_q};
@@ -574,32 +567,15 @@ module ofg_msg_frame (
       phase_q    <= PH_IDLE;
       word_q     <= {OFG_GWORD_W{1'b0}};
       dpos_q     <= {REL_W{1'b0}};
-      base_q     <= {OFG_GWORD_W{1'b0}};
-      length_q   <= 16'd0;
-      frame_q    <= {OFG_FRAME_W{1'b0}};
-      stamp_q    <= {OFG_STAMP_W{1'b0}};
       header_q   <= 1'b0;
-      seq_acc_q  <= {OFG_SEQ_W{1'b0}};
-      seq_q      <= {OFG_SEQ_W{1'b0}};
       count_q    <= {OFG_SEQ_W{1'b0}};
       prefix_q   <= {REL_W{1'b0}};
       type_pos_q <= {REL_W{1'b0}};
-      body_q     <= {OFG_GPOS_W{1'b0}};
-      end_q      <= {REL_W{1'b0}};
-      mlen_q     <= 16'd0;
-      over_q     <= 1'b0;
-      prev_q     <= 8'd0;
     end else if (start_item) begin
       phase_q    <= (cq_length == 16'd0) ? PH_TAIL : PH_PREFIX;
       header_q   <= hdr_len_q != 8'd0;
       word_q     <= cq_at;
       dpos_q     <= {REL_W{1'b0}};
-      base_q     <= cq_at;
-      length_q   <= cq_length;
-      frame_q    <= cq_frame;
-      stamp_q    <= cq_stamp;
-      seq_acc_q  <= {OFG_SEQ_W{1'b0}};
-      seq_q      <= {OFG_SEQ_W{1'b0}};
       count_q    <= {OFG_SEQ_W{1'b0}};
       prefix_q   <= hdr_len;
       type_pos_q <= hdr_len + 17'd2 + type_off;
@@ -609,20 +585,8 @@ module ofg_msg_frame (
       end
 
       // header
-      if (word_go && header_q) begin
-        seq_acc_q <= seq_acc;
-        if (header_done) begin
-          header_q <= 1'b0;
-          seq_q    <= seq_acc;
-        end
-      end
-
-      // held message
-      if (parsed && !(parsed_short || type_here)) begin
-        body_q <= parsed_body[OFG_GPOS_W-1:0];
-        end_q  <= parsed_end;
-        mlen_q <= parsed_len;
-        over_q <= parsed_end > length;
+      if (word_go && header_q && header_done) begin
+        header_q <= 1'b0;
       end
 
       if (word_go) begin
@@ -639,7 +603,6 @@ module ofg_msg_frame (
       if (word_go && advance) begin
         word_q <= word_q + 1'b1;
         dpos_q <= dpos_q + 17'd8;
-        prev_q <= word_data[63:56];
         if (word_last) begin
           phase_q <= PH_TAIL;
         end
@@ -650,26 +613,51 @@ module ofg_msg_frame (
     end
   end
 
+  // Datagram fields are loaded at the start item and the held message on
+  // entry to PH_TYPE, before any phase that reads them.
+  always @(posedge clk) begin
+    if (start_item) begin
+      base_q    <= cq_at;
+      length_q  <= cq_length;
+      frame_q   <= cq_frame;
+      stamp_q   <= cq_stamp;
+      seq_acc_q <= {OFG_SEQ_W{1'b0}};
+      seq_q     <= {OFG_SEQ_W{1'b0}};
+    end else begin
+      if (word_go && header_q) begin
+        seq_acc_q <= seq_acc;
+        if (header_done) begin
+          seq_q <= seq_acc;
+        end
+      end
+      if (parsed && !(parsed_short || type_here)) begin
+        body_q <= parsed_body[OFG_GPOS_W-1:0];
+        end_q  <= parsed_end;
+        mlen_q <= parsed_len;
+        over_q <= parsed_end > length;
+      end
+      if (word_go && advance) begin
+        prev_q <= word_data[63:56];
+      end
+    end
+  end
+
   // ==========================================================================
   // Record
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_valid <= 1'b0;
-      rec_bpos  <= {OFG_GPOS_W{1'b0}};
-      rec_epos  <= {OFG_GPOS_W{1'b0}};
-      rec_hit   <= 2'd0;
-      rec_type0 <= {OFG_TYPE_W{1'b0}};
-      rec_type1 <= {OFG_TYPE_W{1'b0}};
-      rec_fits  <= 2'd0;
-      rec_short <= 1'b0;
-      rec_over  <= 1'b0;
-      rec_cut   <= 1'b0;
-      rec_seq   <= {OFG_SEQ_W{1'b0}};
-      rec_frame <= {OFG_FRAME_W{1'b0}};
-      rec_stamp <= {OFG_STAMP_W{1'b0}};
     end else if (make_any) begin
       rec_valid <= 1'b1;
+    end else if (rec_fire) begin
+      rec_valid <= 1'b0;
+    end
+  end
+
+  // every record field is qualified by rec_valid
+  always @(posedge clk) begin
+    if (make_any) begin
       rec_bpos  <= make_bpos;
       rec_epos  <= make_cut_now ? cut_end : make_epos_full;
       rec_hit   <= make_short_any ? 2'd0 : hit;
@@ -682,14 +670,9 @@ module ofg_msg_frame (
       rec_seq   <= seq_now;
       rec_frame <= frame_q;
       rec_stamp <= stamp_q;
-    end else begin
-      if (rec_fire) begin
-        rec_valid <= 1'b0;
-      end
-      if (rec_cut_now) begin
-        rec_epos <= cut_end;
-        rec_cut  <= 1'b1;
-      end
+    end else if (rec_cut_now) begin
+      rec_epos <= cut_end;
+      rec_cut  <= 1'b1;
     end
   end
 

@@ -190,36 +190,30 @@ module ofg_msg_output (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      land_s2      <= 1'b0;
-      land_ctx_s2  <= {OFG_CTX_W{1'b0}};
-      land_mask_s2 <= {LANDINGS{1'b0}};
-      land_s3      <= 1'b0;
-      land_ctx_s3  <= {OFG_CTX_W{1'b0}};
-      land_mask_s3 <= {LANDINGS{1'b0}};
-      end_v_q      <= 3'd0;
-      for (s = 0; s < 3; s = s + 1) begin
-        end_ctx_q[s]   <= {OFG_CTX_W{1'b0}};
-        end_count_q[s] <= {OFG_TPL_COUNT_W{1'b0}};
-        end_flags_q[s] <= {OFG_FLAGS_W{1'b0}};
-      end
+      land_s2 <= 1'b0;
+      land_s3 <= 1'b0;
+      end_v_q <= 3'd0;
     end else begin
-      land_s2        <= beat;
-      land_ctx_s2    <= ann_ctx;
-      land_mask_s2   <= ann_mask;
-      land_s3        <= land_s2;
-      land_ctx_s3    <= land_ctx_s2;
-      land_mask_s3   <= land_mask_s2;
+      land_s2 <= beat;
+      land_s3 <= land_s2;
 
       // the end trails the message's last landing by one cycle
-      end_v_q        <= {end_v_q[1:0], end_valid};
-      end_ctx_q[0]   <= end_ctx;
-      end_count_q[0] <= end_count;
-      end_flags_q[0] <= end_flags;
-      for (s = 1; s < 3; s = s + 1) begin
-        end_ctx_q[s]   <= end_ctx_q[s-1];
-        end_count_q[s] <= end_count_q[s-1];
-        end_flags_q[s] <= end_flags_q[s-1];
-      end
+      end_v_q <= {end_v_q[1:0], end_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    land_ctx_s2    <= ann_ctx;
+    land_mask_s2   <= ann_mask;
+    land_ctx_s3    <= land_ctx_s2;
+    land_mask_s3   <= land_mask_s2;
+    end_ctx_q[0]   <= end_ctx;
+    end_count_q[0] <= end_count;
+    end_flags_q[0] <= end_flags;
+    for (s = 1; s < 3; s = s + 1) begin
+      end_ctx_q[s]   <= end_ctx_q[s-1];
+      end_count_q[s] <= end_count_q[s-1];
+      end_flags_q[s] <= end_flags_q[s-1];
     end
   end
 
@@ -284,40 +278,29 @@ module ofg_msg_output (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_pend_q        <= 1'b0;
-      pend_ctx_q          <= {OFG_CTX_W{1'b0}};
-      pend_bank_q         <= 1'b0;
-      pend_flags_q        <= {OFG_FLAGS_W{1'b0}};
-      pend_summary_q      <= {SUM_W{1'b0}};
-      pend_time_q         <= {OFG_TIME_W{1'b0}};
-      end_pend_q          <= 1'b0;
-      end_pend_ctx_q      <= {OFG_CTX_W{1'b0}};
-      end_pend_abort_q    <= 1'b0;
-      ist_start_valid     <= 1'b0;
-      ist_start_ctx       <= {OFG_CTX_W{1'b0}};
-      ist_start_bank      <= 1'b0;
-      ist_start_flags     <= {OFG_FLAGS_W{1'b0}};
-      ist_start_has_key   <= 1'b0;
-      ist_start_has_price <= 1'b0;
-      ist_start_has_size  <= 1'b0;
-      ist_start_dmask     <= {OFG_DERIVED{1'b0}};
-      ist_start_dfeat     <= {OFG_DERIVED * OFG_FEAT_ID_W{1'b0}};
-      ist_start_time      <= {OFG_TIME_W{1'b0}};
-      ist_key_valid       <= 1'b0;
-      ist_key_ctx         <= {OFG_CTX_W{1'b0}};
-      ist_key             <= {OFG_KEY_W{1'b0}};
-      ist_price_valid     <= 1'b0;
-      ist_price_ctx       <= {OFG_CTX_W{1'b0}};
-      ist_price           <= {OFG_RAW_W{1'b0}};
-      ist_size_valid      <= 1'b0;
-      ist_size_ctx        <= {OFG_CTX_W{1'b0}};
-      ist_size            <= {OFG_RAW_W{1'b0}};
-      ist_end_valid       <= 1'b0;
-      ist_end_ctx         <= {OFG_CTX_W{1'b0}};
-      ist_end_abort       <= 1'b0;
+      start_pend_q    <= 1'b0;
+      end_pend_q      <= 1'b0;
+      ist_start_valid <= 1'b0;
+      ist_key_valid   <= 1'b0;
+      ist_price_valid <= 1'b0;
+      ist_size_valid  <= 1'b0;
+      ist_end_valid   <= 1'b0;
     end else if (bundle_load) begin
-      start_pend_q        <= 1'b0;
-      ist_start_valid     <= start_v;
+      start_pend_q    <= 1'b0;
+      ist_start_valid <= start_v;
+      ist_key_valid   <= key_valid;
+      ist_price_valid <= price_valid;
+      ist_size_valid  <= size_valid;
+      ist_end_valid   <= end_pend_q;
+      end_pend_q      <= end_valid;
+    end else if (rec_fire) begin
+      start_pend_q <= 1'b1;
+    end
+  end
+
+  // bundle contents, each qualified by its own valid
+  always @(posedge clk) begin
+    if (bundle_load) begin
       ist_start_ctx       <= start_ctx;
       ist_start_bank      <= start_bank;
       ist_start_flags     <= start_flag_v;
@@ -327,23 +310,17 @@ module ofg_msg_output (
       ist_start_dmask     <= start_summary[SUM_DMASK+:OFG_DERIVED];
       ist_start_dfeat     <= start_summary[SUM_DFEAT+:OFG_DERIVED*OFG_FEAT_ID_W];
       ist_start_time      <= start_time;
-      ist_key_valid       <= key_valid;
       ist_key_ctx         <= cur_ctx;
       ist_key             <= key;
-      ist_price_valid     <= price_valid;
       ist_price_ctx       <= cur_ctx;
       ist_price           <= price;
-      ist_size_valid      <= size_valid;
       ist_size_ctx        <= cur_ctx;
       ist_size            <= size;
-      ist_end_valid       <= end_pend_q;
       ist_end_ctx         <= end_pend_ctx_q;
       ist_end_abort       <= end_pend_abort_q;
-      end_pend_q          <= end_valid;
       end_pend_ctx_q      <= end_ctx;
       end_pend_abort_q    <= end_flags[OFG_FLAG_ABORT];
     end else if (rec_fire) begin
-      start_pend_q   <= 1'b1;
       pend_ctx_q     <= alloc_ctx;
       pend_bank_q    <= bank;
       pend_flags_q   <= start_flags;

@@ -9,6 +9,7 @@ module ofg_msg_quant (
     pw_bank,
     pw_feat,
     pw_data,
+    read,
     bank,
     feat,
     raw,
@@ -30,6 +31,7 @@ module ofg_msg_quant (
   input wire [QUANT_W-1:0] pw_data;
 
   // field select cycle
+  input wire read;
   input wire bank;
   input wire [OFG_FEAT_ID_W-1:0] feat;
   input wire [OFG_RAW_W-1:0] raw;
@@ -50,7 +52,7 @@ module ofg_msg_quant (
       .ADDR_W(OFG_FEAT_ID_W + 1)
   ) u_table (
       .clk    (clk),
-      .rd_en  (1'b1),
+      .rd_en  (read),
       .rd_addr({bank, feat}),
       .rd_data(quant),
       .wr_en  (pw_we),

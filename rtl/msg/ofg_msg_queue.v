@@ -30,6 +30,8 @@ module ofg_msg_queue (
     cut_step,
     info_count,
     info_start,
+    rd_en0,
+    rd_en1,
     rd_addr0,
     rd_addr1,
     rd_row0,
@@ -125,6 +127,8 @@ module ofg_msg_queue (
   // tables
   input wire [TABLES*OFG_TPL_COUNT_W-1:0] info_count;
   input wire [TABLES*START_W-1:0] info_start;
+  output wire rd_en0;
+  output wire rd_en1;
   output reg [RAM_ADDR_W-1:0] rd_addr0;
   output reg [RAM_ADDR_W-1:0] rd_addr1;
   input wire [OFG_LIST_ROW_W-1:0] rd_row0;
@@ -395,8 +399,6 @@ module ofg_msg_queue (
     if (!rst_n) begin
       cur_valid  <= 1'b0;
       cur_eof    <= 1'b0;
-      cur_ctx    <= {OFG_CTX_W{1'b0}};
-      cur_bank   <= 1'b0;
       cur_class  <= CL_NORMAL;
       cur_epos   <= {OFG_GPOS_W{1'b0}};
       cur_cut    <= 1'b0;
@@ -405,14 +407,10 @@ module ofg_msg_queue (
       cur_rb     <= {ROW_PTR_W{1'b0}};
       cur_rows   <= {ROWS_W{1'b0}};
       cur_landed <= {OFG_TPL_COUNT_W{1'b0}};
-      cur_frame  <= {OFG_FRAME_W{1'b0}};
-      cur_ok     <= 1'b0;
       cur_word   <= {OFG_GWORD_W{1'b0}};
     end else if (cur_free) begin
       cur_valid  <= take_head || take_push;
       cur_eof    <= next_record[R_EOF];
-      cur_ctx    <= next_record[R_CTX+:OFG_CTX_W];
-      cur_bank   <= next_record[R_BANK];
       cur_class  <= next_record[R_CLASS+:2];
       cur_epos   <= next_record[R_EPOS+:OFG_GPOS_W];
       cur_cut    <= next_record[R_CUT];
@@ -421,8 +419,6 @@ module ofg_msg_queue (
       cur_rb     <= next_record[R_RB+:ROW_PTR_W];
       cur_rows   <= next_record[R_ROWS+:ROWS_W];
       cur_landed <= {OFG_TPL_COUNT_W{1'b0}};
-      cur_frame  <= next_record[R_FRAME+:OFG_FRAME_W];
-      cur_ok     <= next_record[R_OK];
       cur_word   <= next_record[R_WORD+:OFG_GWORD_W];
     end else begin
       if (walk_step) begin
@@ -433,6 +429,15 @@ module ofg_msg_queue (
         cur_epos <= cut_end;
         cur_cut  <= 1'b1;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cur_free) begin
+      cur_ctx   <= next_record[R_CTX+:OFG_CTX_W];
+      cur_bank  <= next_record[R_BANK];
+      cur_frame <= next_record[R_FRAME+:OFG_FRAME_W];
+      cur_ok    <= next_record[R_OK];
     end
   end
 
@@ -491,19 +496,24 @@ module ofg_msg_queue (
 
   integer w;
 
+  // A row read serves the next cycle. The head job needs its own bank only.
+  // Without a job, a waiting or new record can start in that cycle on either
+  // bank, so both are read.
+  wire job_bank = job_bank_q[job_head_q];
+  wire wait_read = rec_valid || new_valid;
+
+  assign rd_en0 = job_busy ? !job_bank : wait_read;
+  assign rd_en1 = job_busy ? job_bank : wait_read;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_head_q   <= {JOB_W{1'b0}};
       job_tail_q   <= {JOB_W{1'b0}};
       job_count_q  <= {(JOB_W + 1) {1'b0}};
       read_valid_q <= 1'b0;
-      read_bank_q  <= 1'b0;
-      read_bpos_q  <= {OFG_GPOS_W{1'b0}};
       early_q      <= 1'b0;
     end else begin
       read_valid_q <= job_busy || fast_more;
-      read_bank_q  <= job_busy ? job_bank_q[job_head_q] : mdl_bank;
-      read_bpos_q  <= job_busy ? job_bpos_q[job_head_q] : rec_bpos;
       early_q      <= early_read;
       if (job_pop) begin
         job_head_q <= job_head_q + 1'b1;
@@ -513,6 +523,11 @@ module ofg_msg_queue (
       end
       job_count_q <= job_count_q + {{JOB_W{1'b0}}, job_push} - {{JOB_W{1'b0}}, job_pop};
     end
+  end
+
+  always @(posedge clk) begin
+    read_bank_q <= job_busy ? job_bank : mdl_bank;
+    read_bpos_q <= job_busy ? job_bpos_q[job_head_q] : rec_bpos;
   end
 
   always @(posedge clk) begin

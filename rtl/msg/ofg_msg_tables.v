@@ -21,6 +21,8 @@ module ofg_msg_tables (
     info_start,
     info_need,
     summary,
+    rd_en0,
+    rd_en1,
     rd_addr0,
     rd_addr1,
     rd_row0,
@@ -65,6 +67,8 @@ module ofg_msg_tables (
   output wire [TABLES*SUM_W-1:0] summary;
 
   // landing list rows, one memory per bank
+  input wire rd_en0;
+  input wire rd_en1;
   input wire [RAM_ADDR_W-1:0] rd_addr0;
   input wire [RAM_ADDR_W-1:0] rd_addr1;
   output wire [OFG_LIST_ROW_W-1:0] rd_row0;
@@ -118,7 +122,6 @@ module ofg_msg_tables (
       pw_valid_q      <= 1'b0;
       pw_offered_q    <= 1'b0;
       pw_last_valid_q <= 1'b0;
-      pw_last_key_q   <= {KEY_W{1'b0}};
     end else begin
       pw_ready_q   <= !flush_next && !(pw_valid_q && !pw_retire);
       pw_offered_q <= mdl_pw_valid;
@@ -131,12 +134,14 @@ module ofg_msg_tables (
         pw_last_valid_q <= 1'b0;
       end else if (pw_retire) begin
         pw_last_valid_q <= 1'b1;
-        pw_last_key_q   <= pw_key;
       end
     end
   end
 
   always @(posedge clk) begin
+    if (pw_offered_q && pw_retire) begin
+      pw_last_key_q <= pw_key;
+    end
     if (pw_accept) begin
       pw_table_q <= mdl_pw_table;
       pw_bank_q  <= mdl_pw_bank;
@@ -264,32 +269,34 @@ module ofg_msg_tables (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fields_q     <= {OFG_TPL_COUNT_W{1'b0}};
-      consts_q     <= {OFG_TPL_COUNT_W{1'b0}};
-      need_q       <= {NEED_W{1'b0}};
-      sum_q        <= {SUM_W{1'b0}};
       flush_q      <= 1'b0;
       flush_row_q  <= 2'd0;
       flush_bank_q <= 1'b0;
-      flush_type_q <= {OFG_TYPE_W{1'b0}};
     end else begin
-      if (template_we) begin
-        fields_q <= fields_next;
-        consts_q <= consts_next;
-        need_q   <= need_next;
-        sum_q    <= sum_next;
-      end
       if (template_we && beat_final) begin
         flush_q      <= 1'b1;
         flush_row_q  <= 2'd0;
         flush_bank_q <= pw_bank_q;
-        flush_type_q <= beat_type;
       end else if (flush_q) begin
         flush_row_q <= flush_row_q + 2'd1;
         if (flush_row_q == ROWS[1:0] - 2'd1) begin
           flush_q <= 1'b0;
         end
       end
+    end
+  end
+
+  // The loader sends every template from its first beat, so the running
+  // counts are always loaded before a later beat adds to them.
+  always @(posedge clk) begin
+    if (template_we) begin
+      fields_q <= fields_next;
+      consts_q <= consts_next;
+      need_q   <= need_next;
+      sum_q    <= sum_next;
+    end
+    if (template_we && beat_final) begin
+      flush_type_q <= beat_type;
     end
   end
 
@@ -321,7 +328,7 @@ module ofg_msg_tables (
       .ADDR_W(RAM_ADDR_W)
   ) u_bank0 (
       .clk    (clk),
-      .rd_en  (1'b1),
+      .rd_en  (rd_en0),
       .rd_addr(rd_addr0),
       .rd_data(rd_row0),
       .wr_en  (flush_q && !flush_bank_q),
@@ -335,7 +342,7 @@ module ofg_msg_tables (
       .ADDR_W(RAM_ADDR_W)
   ) u_bank1 (
       .clk    (clk),
-      .rd_en  (1'b1),
+      .rd_en  (rd_en1),
       .rd_addr(rd_addr1),
       .rd_data(rd_row1),
       .wr_en  (flush_q && flush_bank_q),
@@ -354,20 +361,29 @@ module ofg_msg_tables (
   wire [OFG_TPL_COUNT_W-1:0] list_count = fields_next + consts_next;
   wire [START_W-1:0] list_start = 5'd0 - consts_next[4:0];
 
+  // Count and start feed the row space of both banks as soon as the type
+  // entry is valid, which the loader writes ahead of the templates, so they
+  // keep their reset. Only the active bank's extent and summary are used, and
+  // a bank becomes active only after a clean load.
   generate
     for (g = 0; g < TABLES; g = g + 1) begin : g_info
       localparam integer BANK = g / TYPES;
       localparam integer TYPE = g % TYPES;
+      wire info_we = template_we && beat_final && (pw_bank_q == BANK[0]) &&
+          (beat_type == TYPE[OFG_TYPE_W-1:0]);
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          count_q[g]   <= {OFG_TPL_COUNT_W{1'b0}};
-          start_q[g]   <= {START_W{1'b0}};
-          extent_q[g]  <= {NEED_W{1'b0}};
-          summary_q[g] <= {SUM_W{1'b0}};
-        end else if (template_we && beat_final && (pw_bank_q == BANK[0]) &&
-                     (beat_type == TYPE[OFG_TYPE_W-1:0])) begin
-          count_q[g]   <= list_count;
-          start_q[g]   <= list_start;
+          count_q[g] <= {OFG_TPL_COUNT_W{1'b0}};
+          start_q[g] <= {START_W{1'b0}};
+        end else if (info_we) begin
+          count_q[g] <= list_count;
+          start_q[g] <= list_start;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (info_we) begin
           extent_q[g]  <= need_next;
           summary_q[g] <= sum_next;
         end

@@ -372,8 +372,8 @@ Failing tests stay in the suite and are listed with their reasons in
   (microarchitecture, section Formal proofs).
 - Besides the unit testbenches of cmp, acc and ist, a small trigger unit suite
   covers the output stage rule on its own.
-- Mutants: 30 rows over all ten units run in CI. M05 and M08 are waived with
-  reasons. M31 is proved equivalent by eqy (`dv/unit/acc/csa_levels.eqy`, not
+- Mutants: 30 rows over all ten units run in CI. M08 is waived with a
+  reason. M31 is proved equivalent by eqy (`dv/unit/acc/csa_levels.eqy`, not
   re-run in CI), and M37 (the context's mapped flag set at allocation) by the
   SymbiYosys proof `fsb_mapped` of `make formal`, which compares the unit with
   its mutant from reset.
