@@ -578,14 +578,10 @@ were written and not yet freed.
 7. Results
 ==========
 
-The figures in the table were measured by the two steps of ``make coverage``,
-run by hand with three tests at a time, over every suite (222 tests, all
-passed) on Verilator 5.052. The ``test_cover_host`` and
-``test_cover_triggers`` tests were written during that run and were run on
-the same coverage build after it.
-Every unit meets 90 % of lines and branches, and all 43 cover points were hit.
-The points of section 6.4 and the frame start of the canary points came
-later, and their hits were measured as section 6.4 describes.
+The figures in the table were measured by ``make coverage`` inside a
+clean-clone run of ``.ci/run`` on commit 9e4ce64, over every suite (260
+tests, all passed) on Verilator 5.052. Every unit meets 90 % of lines and
+branches, and all 52 cover points were hit.
 
 .. list-table::
    :header-rows: 1
@@ -597,51 +593,50 @@ later, and their hits were measured as section 6.4 describes.
      - 100.0 % (140 of 140)
      - 100.0 % (171 of 171)
    * - cmp
-     - 100.0 % (330 of 330)
-     - 99.7 % (367 of 368)
+     - 99.4 % (306 of 308)
+     - 99.1 % (340 of 343)
    * - common
      - 100.0 % (20 of 20)
-     - 100.0 % (22 of 22)
+     - 100.0 % (19 of 19)
    * - csr
-     - 95.8 % (277 of 289)
-     - 98.3 % (117 of 119)
+     - 100.0 % (301 of 301)
+     - 98.5 % (133 of 135)
    * - fsb
-     - 97.1 % (372 of 383)
-     - 97.9 % (140 of 143)
+     - 98.7 % (378 of 383)
+     - 98.6 % (141 of 143)
    * - ist
-     - 100.0 % (511 of 511)
-     - 99.8 % (627 of 628)
+     - 99.7 % (600 of 602)
+     - 99.6 % (740 of 743)
    * - log
      - 100.0 % (132 of 132)
-     - 98.7 % (77 of 78)
+     - 100.0 % (78 of 78)
    * - mdl
-     - 98.6 % (710 of 720)
-     - 96.2 % (278 of 289)
+     - 99.9 % (747 of 748)
+     - 99.3 % (303 of 305)
    * - msg
-     - 99.5 % (761 of 765)
-     - 97.9 % (282 of 288)
+     - 98.7 % (770 of 780)
+     - 96.7 % (323 of 334)
    * - rx
-     - 100.0 % (328 of 328)
-     - 99.3 % (147 of 148)
+     - 100.0 % (329 of 329)
+     - 99.8 % (410 of 411)
    * - trg
-     - 97.7 % (126 of 129)
-     - 96.8 % (150 of 155)
+     - 97.8 % (133 of 136)
+     - 97.6 % (164 of 168)
 
 Verilator places line points on procedural blocks and branch points on
 ``if``, ``case`` and ``?:`` arms. Continuous assignments carry no point, and
 neither toggle nor expression coverage was collected. The largest remaining
 gaps are these:
 
-* csr: read-back of the descriptor window, the group addresses, IRQ_MASK and
-  several feed and log registers, and responses held by ``bready`` or
-  ``rready``.
+* csr: responses held by ``bready`` or ``rready``.
 * fsb: a decision of acc in the cycle in which its map result arrives.
-* mdl: a canary vector read that ends with an error response, and a load
-  source that is not 16-byte aligned.
 * msg: a message record made at the last word of a frame while the record
-  slot is busy.
+  slot is busy, and a record that fires while an end is still pending to ist,
+  whose control and data registers each count as lines.
 * trg: the confirm prefetch with one entry queued.
+* cmp: a constant function of the resolve stage that runs only at
+  elaboration, and a profile write offered twice in a row.
 
-The coverage run took 75 min on an 8-core machine shared with other work
-(load 15 to 43), three tests at a time, including cold coverage builds of
-the comparator suite (33 min) and of the top level (39 min).
+The coverage run took 48 minutes of the CI run, whose wall time of 65 minutes
+included a layout, a gate-level build and test builds of other work on the
+same 8-core machine.

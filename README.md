@@ -87,9 +87,12 @@ first found the compiler cache warm for `make test` only, the second for every
 build. Both ended with 321 passed, 0 failed. The third row is a clean-clone run
 of commit d3a1620 with every compiler cache cold, while a layout ran on four
 of the eight cores. It ended with 366 passed, 0 failed. The fourth row is a
-clean-clone run of this release (commit 26fe47d) on a new machine, so every
+clean-clone run of commit 26fe47d on a new machine, so every
 cache was cold, while the full-design `make synth` and a gate-level build ran
-beside it. It ended with 374 passed, 0 failed.
+beside it. It ended with 374 passed, 0 failed. The fifth row is a clean-clone
+run of commit 9e4ce64 on a new machine with every cache cold, while the layout
+of ofg_trg, the gate-level build and other test builds shared the machine
+(load 10 to 27). It ended with 478 passed, 0 failed.
 
 | Run | lint | elab | formal | mutants | test | coverage | Total | Processor |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -97,13 +100,14 @@ beside it. It ended with 374 passed, 0 failed.
 | Every build warm | 113 s | 205 s | 236 s | 355 s | 473 s | 738 s | 12 min 22 s | 5,738 s |
 | Every build cold, layout alongside | 384 s | 634 s | 703 s | 1,165 s | 1,720 s | 2,244 s | 37 min 24 s | 12,698 s |
 | Every build cold, synthesis alongside | 453 s | 634 s | 687 s | 1,090 s | 1,567 s | 1,900 s | 31 min 45 s | 9,130 s |
+| Every build cold, layout and gate-level build alongside | 1,014 s | 922 s | 1,059 s | 1,395 s | 1,953 s | 3,916 s | 65 min 16 s | 15,511 s |
 
 Each time is the second at which the target ended, counted from the start of
 `make ci`. On an idle machine lint, elab, test and mutants end within the ten
 minutes that CI aims at for them, and the whole run, with the proofs and the
 coverage run that CI adds once every unit runs at the top level, within its
-half hour. The runs with cold caches beside other jobs took 37 and
-32 minutes, over that aim.
+half hour. The runs with cold caches beside other jobs took 37, 32 and 65
+minutes, over that aim.
 
 The swap-safety target of 1,000 commits under line-rate load runs in
 `make swap` (top.test_swap_safety with `OFG_SWAP_COMMITS=1000`), outside CI.
@@ -130,9 +134,9 @@ which the trigger's `tvalid` rises.
 | Throughput, 32-byte messages | line rate, no drops | 4.55 to 4.56 cycles per message decided against 4.58 arriving, no datagram dropped, for all four line-rate profiles | `make test` (top.test_throughput) |
 | Scores against the model | bit-exact | bit-exact for all four shapes | `make test` (top.test_eval_scores, top.test_smoke) |
 | Swap safety | 1,000 commits under full load, no mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages in back-to-back frames, every trigger's epoch and score from the model under its bank, no datagram dropped, met | `make swap` (top.test_swap_safety) |
-| Line and branch coverage per unit | 90 % of lines and branches | every unit met: lines 96.0 % (csr) to 100 %, branches 96.8 % (trg) to 100 %, over the 277 tests of every suite | `make coverage` |
-| Cover points of the verification plan | every point hit | 43 of 43 hit, the requirements' five corner cases included | `make coverage` |
-| Formal proofs at two trees of depth 2 and other small sizes | one epoch per message, early decisions that agree with the full score, at most σ + ρt triggers in any t cycles | 11 passed in 53 s in the CI run of the fourth row above: trg bucket bound, fsb, mdl, log FIFO, command queue FIFO and rx payload FIFO (depth 4) ownership and order, csr dispatch and credits, and the M37 equivalence unbounded; csr command order and urgent count bounded at depth 8; acc early decision bounded at depth 7; carry-save tree complete at 4 operands | `make formal` |
+| Line and branch coverage per unit | 90 % of lines and branches | every unit met: lines 97.8 % (trg) to 100 %, branches 96.7 % (msg) to 100 %, over the 260 tests of every suite, in the CI run of commit 9e4ce64 | `make coverage` |
+| Cover points of the verification plan | every point hit | 52 of 52 hit, the requirements' five corner cases included, in the CI run of commit 9e4ce64 | `make coverage` |
+| Formal proofs at two trees of depth 2 and other small sizes | one epoch per message, early decisions that agree with the full score, at most σ + ρt triggers in any t cycles | 11 passed in 45 s in the CI run of the fifth row above: trg bucket bound, fsb, mdl, log FIFO, command queue FIFO and rx payload FIFO (depth 4) ownership and order, csr dispatch and credits, and the M37 equivalence unbounded; csr command order and urgent count bounded at depth 8; acc early decision bounded at depth 7; carry-save tree complete at 4 operands | `make formal` |
 | Synthesis of the full design, slow corner, 2.56 ns | 0 ps or more | on commit fac425e: 2,822,921 cells and 280 macros in 433,530 µm², worst setup +215.5 ps, no negative slack, worst hold +5.3 ps before layout; msg, mdl, trg, csr and cmp have changed since, and trg, csr and cmp at its layout size meet alone (`make synth SYNTH_TOP=<unit>`); per-unit figures below | `make synth` |
 | Gate-level simulation | netlist leaves reset from X with every control output known, passes one top-level test | every control output known in the 5,000 cycles after reset for all ten unit netlists of commit 94ad3db (ofg_cmp at two groups of eight lanes); top.test_smoke::test_smoke passes on ofg_top with the nine other unit netlists (352,103 cells) and ofg_cmp as RTL | `make gls` |
 
@@ -182,7 +186,7 @@ repository. ofg_csr changed after its layout.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | ofg_rx | full | 4e2b4e9 | 7,497 | 0 | 0 | +311.0 ps | +27.8 ps | +695.8 ps | +22.5 ps | pass | `make pnr PNR_UNITS=ofg_rx` |
 | ofg_msg | `LANDINGS 1 TYPES 2` | | | | | | | | | not laid out | `make pnr PNR_UNITS=ofg_msg` |
-| ofg_ist | full | | | | | | | | | not laid out | `make pnr PNR_UNITS=ofg_ist` |
+| ofg_ist | full | 3ddbf77 | | | | | | | | first attempt failed in detailed placement | `make pnr PNR_UNITS=ofg_ist` |
 | ofg_fsb | full | 456b5d0 | | | | | | | | first attempt stopped in global routing | `make pnr PNR_UNITS=ofg_fsb` |
 | ofg_cmp | `GROUPS 1 LANES 4` | | | | | | | | | not laid out | `make pnr PNR_UNITS=ofg_cmp` |
 | ofg_acc | full | 97868bf | 22,547 | 0 | 0 | +68.0 ps | +53.0 ps | +622.5 ps | +15.8 ps | pass | `make pnr PNR_UNITS=ofg_acc` |
@@ -208,6 +212,13 @@ wire to the macro added 98 ps and detailed routing took about 12 ps of the
 margin. With the 20 ps margin the worst fast-corner hold after routing is
 +15.8 ps. An earlier attempt on ofg_trg was
 killed by signal 9 in detailed routing at about 11 GB beside other jobs.
+
+The first attempt on ofg_ist (six cores) failed in detailed placement. The
+flow's macro placer took 36 minutes for the 156 register files, could not
+reach its target utilization and raised it to 0.80, and left gaps of 4 µm
+between macro columns. Twelve cells in such a gap at the bottom edge, tie
+cells of the macro pins and buffers, found no legal site. ofg_ist needs a
+floorplan of its own, as ofg_fsb has, before its second attempt.
 
 The first attempt on ofg_fsb (seven cores) was stopped in global routing,
 after 30 minutes of extra iterations to remove overflow, to end the run. After
