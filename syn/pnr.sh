@@ -33,8 +33,15 @@ declare -A reduced=(
 # at 40%, and global routing did not converge. At 22% the 56 macros with their
 # halos take 47,400 um2 of an 82,800 um2 core, and the pins fill 45% of the
 # edge slots instead of 60%.
+#
+# ofg_ist has 156 register files of 43,800 um2 beside 7,700 um2 of cells. At
+# 40% the macro placer spent 36 minutes, raised its utilization to 80% and left
+# 4 um gaps between macros, where detailed placement could not legalize tie
+# cells and buffers. At 30% the stacks of ofg_ist_macros.tcl leave channels of
+# 23.3 um, 11.7 um for each of the two pin edges that face one.
 declare -A core_utilization=(
   [ofg_fsb]=22
+  [ofg_ist]=30
 )
 
 # Each register file has about 210 pins on one 33.6 um edge. A 6 um halo leaves
@@ -43,6 +50,14 @@ declare -A core_utilization=(
 # horizontal routes that only M6 can carry over a macro.
 declare -A macro_halo=(
   [ofg_fsb]="6 4"
+)
+
+# ofg_ist places every register file itself, in stacks that put each map
+# tile column, the quantizer tables and every sixteen slot-state rows on one
+# channel, with the pin edges of both stacks facing it. No macro is left to the
+# macro placer, so it is skipped and MACRO_PLACE_HALO has no effect.
+declare -A macro_placement=(
+  [ofg_ist]="$root/syn/pnr/ofg_ist_macros.tcl"
 )
 
 # A macro clock pin loads 25 fF. The default clusters of four pins within
@@ -75,6 +90,9 @@ flow() {
   fi
   if [[ -n ${macro_halo[$1]:-} ]]; then
     settings+=("MACRO_PLACE_HALO=${macro_halo[$1]}")
+  fi
+  if [[ -n ${macro_placement[$1]:-} ]]; then
+    settings+=("MACRO_PLACEMENT_TCL=${macro_placement[$1]}")
   fi
   if [[ -n ${cts_args[$1]:-} ]]; then
     settings+=("CTS_ARGS=${cts_args[$1]}")

@@ -159,10 +159,10 @@ one group of four lanes (`GROUPS 1 LANES 4`, 36,611 cells). ofg_ist
 are laid out at full size, which needs up to 18 GB in detailed routing.
 
 Every unit is laid out from the settings of `syn/pnr/config.mk` except
-ofg_fsb, for which `syn/pnr.sh` passes the settings in the table below. The
-unit has 5,431 pins and 56 register files with about 210 connected pins each,
-and its decision stream runs from input ports to output ports through logic
-and no register.
+ofg_fsb and ofg_ist, for which `syn/pnr.sh` passes the settings in the tables
+below. ofg_fsb has 5,431 pins and 56 register files with about 210 connected
+pins each, and its decision stream runs from input ports to output ports
+through logic and no register.
 
 | Setting | ofg_fsb | Default | Reason |
 | --- | --- | --- | --- |
@@ -176,6 +176,30 @@ The repair is called again because ofg_fsb passes `ist_fsb_land_value` straight
 to 96 bits of `fsb_cmp_push_value`. Such a path keeps a hold slack of +10 ps
 against the 20 ps margin, the repair backs out every buffer it puts on it, and
 each backed-out buffer ends one call of the repair early.
+
+ofg_ist has 156 register files (43,820 µm²) and 7,731 µm² of cells after the
+flow's synthesis. The macro placer took 36 minutes on it and left 4 µm gaps
+between macros, where detailed placement could not place tie cells and
+buffers. Its register files are therefore placed by a script, with the
+settings in the table below.
+
+| Setting | ofg_ist | Default | Reason |
+| --- | --- | --- | --- |
+| `CORE_UTILIZATION` | 30 | 40 | channels of 23.3 µm between the macro stacks, 11.7 µm for each pin edge |
+| `MACRO_PLACEMENT_TCL` | `syn/pnr/ofg_ist_macros.tcl` | none | every register file placed by memory and tile, so the macro placer is skipped |
+
+The script stands the register files in 20 stacks of up to eight, four below
+and four above a street through the middle of the core. Stacks alternate
+between MY and R0, so that the pin edges of two stacks face each of the ten
+channels and the other stacks stand back to back. A channel holds one tile
+column of both map ways, the six quantizer tables or sixteen rows of one
+slot-state tile column. On commit 9e4ce64 with these settings, ofg_ist was
+taken through detailed placement only, and the placed design was globally
+routed without a clock tree. The macros were placed in 7 s, detailed placement
+left no cell unplaced, global routing had no overflow, and the worst setup
+slack with ideal clocks was +213.0 ps after placement and +158.6 ps on
+global-route parasitics. Clock-tree synthesis and detailed routing have not
+been run.
 
 The table gives every unit with the size it is laid out at, the commit it was
 laid out from and the figures of `syn/pnr/summary.py`. A unit with no figures
