@@ -139,7 +139,7 @@ which the trigger's `tvalid` rises.
 | Formal proofs at two trees of depth 2 and other small sizes | one epoch per message, early decisions that agree with the full score, at most σ + ρt triggers in any t cycles | 11 passed in 45 s in the CI run of the fifth row above: trg bucket bound, fsb, mdl, log FIFO, command queue FIFO and rx payload FIFO (depth 4) ownership and order, csr dispatch and credits, and the M37 equivalence unbounded; csr command order and urgent count bounded at depth 8; acc early decision bounded at depth 7; carry-save tree complete at 4 operands | `make formal` |
 | Synthesis of the full design, slow corner, 2.56 ns | 0 ps or more | on commit fac425e: 2,822,921 cells and 280 macros in 433,530 µm², worst setup +215.5 ps, no negative slack, worst hold +5.3 ps before layout; msg, mdl, trg, csr and cmp have changed since, and trg, csr and cmp at its layout size meet alone (`make synth SYNTH_TOP=<unit>`); per-unit figures below | `make synth` |
 | Layout of every unit, slow and fast corners, 2.56 ns | every net routed, no router DRC, no negative setup or hold slack | ofg_rx, ofg_acc, ofg_trg and ofg_log pass on their current RTL; ofg_csr passed before its last change; the first ofg_ist and ofg_fsb attempts missed; ofg_msg, ofg_cmp and ofg_mdl not yet laid out; table below | `make pnr` |
-| Gate-level simulation | netlist leaves reset from X with every control output known, passes one top-level test | every control output known in the 5,000 cycles after reset for all ten unit netlists of commit 94ad3db (ofg_cmp at two groups of eight lanes); top.test_smoke::test_smoke passes on ofg_top with the nine other unit netlists (352,103 cells) and ofg_cmp as RTL | `make gls` |
+| Gate-level simulation | netlist leaves reset from X with every control output known, passes one top-level test | every control output known in the 5,000 cycles after reset for all ten unit netlists of commit 9e4ce64 (ofg_cmp at two groups of eight lanes); top.test_smoke::test_smoke passes on ofg_top with the nine other unit netlists (351,549 cells) and ofg_cmp as RTL | `make gls` |
 
 `make pnr` runs the flow unit by unit from `syn/pnr/config.mk` and
 `syn/pnr/constraints.sdc` (`PNR_UNITS`, `OFG_PARAMS` and `NUM_CORES` select
@@ -372,9 +372,12 @@ priority of clear and preset from those values. Both are L in DFFASRHQNx1,
 the only such flop, so SETN wins and QN is low. A mismatch fails the target
 before the first synthesis. Verilator is
 two-state either way, so unknown values are checked only by the Icarus reset
-runs. On the unit netlists of commit 94ad3db, whose unit logic is that of this
-release, the build took 16 minutes with a peak of 5.9 GB, and test_smoke
-passed in 18 seconds of processor time. The full-size ofg_cmp and ofg_top
+runs. The last run used the RTL of commit 9e4ce64. The netlists of ofg_rx,
+ofg_ist and ofg_fsb were taken from a run on commit 179d4d2, whose RTL of
+those three units is the same, through `run_gls.py --reuse`, and the other
+seven units were synthesized again. All ten reset checks passed, the smoke
+build took 27 minutes with a peak of 5.4 GB beside a layout and a CI run, and
+test_smoke passed in 24 seconds. The full-size ofg_cmp and ofg_top
 netlists (2.5 and 2.8 million cells) have not been simulated.
 
 ## Known issues
