@@ -375,7 +375,8 @@ two-state either way, so unknown values are checked only by the Icarus reset
 runs. The last run used the RTL of commit 9e4ce64. The netlists of ofg_rx,
 ofg_ist and ofg_fsb were taken from a run on commit 179d4d2, whose RTL of
 those three units is the same, through `run_gls.py --reuse`, and the other
-seven units were synthesized again. All ten reset checks passed, the smoke
+seven units were synthesized again. `check_cells.py` passed its 121 cells in
+the run on 179d4d2. All ten reset checks passed, the smoke
 build took 27 minutes with a peak of 5.4 GB beside a layout and a CI run, and
 test_smoke passed in 24 seconds. The full-size ofg_cmp and ofg_top
 netlists (2.5 and 2.8 million cells) have not been simulated.
