@@ -138,7 +138,7 @@ which the trigger's `tvalid` rises.
 | Cover points of the verification plan | every point hit | 52 of 52 hit, the requirements' five corner cases included, in the CI run of commit 9e4ce64 | `make coverage` |
 | Formal proofs at two trees of depth 2 and other small sizes | one epoch per message, early decisions that agree with the full score, at most σ + ρt triggers in any t cycles | 11 passed in 45 s in the CI run of the fifth row above: trg bucket bound, fsb, mdl, log FIFO, command queue FIFO and rx payload FIFO (depth 4) ownership and order, csr dispatch and credits, and the M37 equivalence unbounded; csr command order and urgent count bounded at depth 8; acc early decision bounded at depth 7; carry-save tree complete at 4 operands | `make formal` |
 | Synthesis of the full design, slow corner, 2.56 ns | 0 ps or more | on commit fac425e: 2,822,921 cells and 280 macros in 433,530 µm², worst setup +215.5 ps, no negative slack, worst hold +5.3 ps before layout; msg, mdl, trg, csr and cmp have changed since, and trg, csr and cmp at its layout size meet alone (`make synth SYNTH_TOP=<unit>`); per-unit figures below | `make synth` |
-| Layout of every unit, slow and fast corners, 2.56 ns | every net routed, no router DRC, no negative setup or hold slack | ofg_rx, ofg_acc, ofg_trg and ofg_log pass on their current RTL; ofg_csr passed before its last change; the first ofg_ist and ofg_fsb attempts missed; ofg_msg, ofg_cmp and ofg_mdl not yet laid out; table below | `make pnr` |
+| Layout of every unit, slow and fast corners, 2.56 ns | every net routed, no router DRC, no negative setup or hold slack | ofg_rx, ofg_acc, ofg_trg and ofg_log pass on their current RTL; ofg_csr passed before its last change; the first ofg_ist and ofg_fsb attempts missed; ofg_cmp was stopped in detailed routing; ofg_msg and ofg_mdl not yet laid out; table below | `make pnr` |
 | Gate-level simulation | netlist leaves reset from X with every control output known, passes one top-level test | every control output known in the 5,000 cycles after reset for all ten unit netlists of commit 9e4ce64 (ofg_cmp at two groups of eight lanes); top.test_smoke::test_smoke passes on ofg_top with the nine other unit netlists (351,549 cells) and ofg_cmp as RTL | `make gls` |
 
 `make pnr` runs the flow unit by unit from `syn/pnr/config.mk` and
@@ -213,7 +213,7 @@ head of the repository. ofg_csr changed after its layout.
 | ofg_msg | `LANDINGS 1 TYPES 2` | | | | | | | | | not laid out | `make pnr PNR_UNITS=ofg_msg` |
 | ofg_ist | full | 3ddbf77 | | | | | | | | first attempt failed in detailed placement | `make pnr PNR_UNITS=ofg_ist` |
 | ofg_fsb | full | 456b5d0 | | | | | | | | first attempt stopped in global routing | `make pnr PNR_UNITS=ofg_fsb` |
-| ofg_cmp | `GROUPS 1 LANES 4` | | | | | | | | | not laid out | `make pnr PNR_UNITS=ofg_cmp` |
+| ofg_cmp | `GROUPS 1 LANES 4` | 9e4ce64 | | | | | | | | stopped in detailed routing (16,740 violations after the first pass) | `make pnr PNR_UNITS=ofg_cmp` |
 | ofg_acc | full | 97868bf | 22,547 | 0 | 0 | +68.0 ps | +53.0 ps | +622.5 ps | +15.8 ps | pass | `make pnr PNR_UNITS=ofg_acc` |
 | ofg_trg | full | 9e4ce64 | 33,924 | 0 | 0 | +301.3 ps | +52.1 ps | +1,052.0 ps | +9.0 ps | pass | `make pnr PNR_UNITS=ofg_trg` |
 | ofg_log | full | 42f2b00 | 6,517 | 0 | 0 | +538.3 ps | +13.9 ps | +807.9 ps | +10.4 ps | pass | `make pnr PNR_UNITS=ofg_log` |
