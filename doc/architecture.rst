@@ -544,8 +544,8 @@ queue depth of 16 and eight values per landing.
 
 The built queue entry holds 256 pending and result bits per group where a
 value queue would hold eight values of 16 bits, so the saving is in the
-selects. ``make synth`` gives the built unit as 2,463,218 cells and
-307,930 µm² at full size.
+selects. ``make synth`` on commit 26fe47d gave the built unit as 2,463,218
+cells and 307,930 µm² at full size.
 
 Each lane keeps its own place in the queue as its pending bits. In every cycle
 a lane takes its oldest pending record, looking at the queue entries from the

@@ -91,7 +91,8 @@ The findings of the architecture review are listed in the table.
      - Medium
      - Group deltas added in the leaf read cycle, then a two-cycle carry-save
        pipeline serving two contexts per cycle.
-     - ``make synth SYNTH_TOP=ofg_acc`` at 2.56 ns (+418 ps) and
+     - ``make synth SYNTH_TOP=ofg_acc`` at 2.56 ns (+418 ps on commit
+       8f32c5b) and
        ``top.test_eval_scores`` for all shapes (pass)
    * - 9
      - The message interval was given as 4.24 cycles. A 34-byte message takes
@@ -269,7 +270,8 @@ findings are listed in the table, numbered after those of section 2.
        register in each unit. Every ready comes from flops, a unit writes a
        beat only if it was ready when the beat was offered, and the load
        status waits until every write has landed.
-     - ``make synth`` (worst +122.3 ps), ``top.test_mdl_load``,
+     - ``make synth`` (worst +122.3 ps on commit 26fe47d),
+       ``top.test_mdl_load``,
        ``top.test_mdl_node_lists``, the pw drivers of the cmp and ist unit
        suites that hold beats for up to three cycles
    * - 17
@@ -369,5 +371,6 @@ the measured line rate includes the split.
        against 458,752 for the built selects (microarchitecture, section
        2.5). The node records stay in flops because every record is read in
        every cycle.
-     - ``make synth``: ofg_cmp 2,463,218 cells and 307,930 µm², setup met;
+     - ``make synth`` on commit 26fe47d: ofg_cmp 2,463,218 cells and
+       307,930 µm², setup met;
        the record arrays are listed as ``synth::cmp_record_arrays``

@@ -280,8 +280,7 @@ canary are covered by the first and fifth, the canary that ran with an
 urgent command queued by the sixth, the status written at the stop by the
 last, the comparisons counted after the stop by the stop at c - 1, and the
 status written before the read ended by the seventh. The canary stop has no
-cover point of its own, and the coverage figures of the results section were
-measured before these tests existed.
+cover point of its own.
 
 5. Coverage
 ===========

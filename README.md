@@ -17,6 +17,25 @@ sends (σ, ρ)-regulated buy and sell triggers on AXI4-Stream. It runs on one
                                      └─ AXI4 reads (profile images, canary vectors)
 ```
 
+## Release
+
+This is a pre-release of offing-gbdt. It becomes release 1.0 when every unit
+has passed `make pnr` or has its miss listed in `dv/known_issues.txt` after two
+attempts.
+
+The RTL and tests are those of commit 9e4ce64, on which `make ci` ended with
+478 passed, 0 failed. Every feature of the requirements is built, and the
+comparator node records are held in flops instead of banked SRAM because
+every record is read in every cycle. The latency, throughput and exactness
+targets hold in `make test` up to the line rate of 32-byte messages, and
+coverage, cover points, proofs and mutants pass in `make ci`. The
+1,000-commit run of `make swap` and the full-design `make synth` were made on
+earlier RTL and have not been repeated, and the gate-level smoke test of
+`make gls` runs with ofg_cmp as RTL. No entry of `dv/known_issues.txt` is a
+data corruption or a hang, and one stop of the mdl checker at the first clock
+edge with Verilator seed 4242 has not been traced. The layout state of every
+unit is given in the results below.
+
 ## Features
 
 - XGMII receive with start in lane 0 or 4, CRC-32, one 802.1Q tag, IPv4 and
@@ -30,14 +49,14 @@ sends (σ, ρ)-regulated buy and sell triggers on AXI4-Stream. It runs on one
   instrument state with read-modify-write forwarding, and six derived
   features.
 - Eight message contexts, packed per-group node lists, 16 group landing
-  queues and 512 comparator lanes over 16 to 128 trees of depth 4 to 7, with
-  trees resolved on the leftmost alive leaf. The requirements ask for 512
-  comparator lanes on banked SRAM. As built, every record a landing covers is
-  compared in the cycle after the landing, by 128 comparators per group for
-  each of the two landing ports (msg and ist), 4,096 in all, and each of the
-  512 lanes applies one comparison result per cycle to its group's vectors.
-  The node records are flops in the lanes, because every record is read in
-  every cycle.
+  queues and 512 comparator lanes over 2,048 nodes and 2,048 leaves in 16 to
+  128 trees of depth 4 to 7, with trees resolved on the leftmost alive leaf.
+  The requirements ask for 512 comparator lanes on banked SRAM. As built,
+  every record a landing covers is compared in the cycle after the landing,
+  by 128 comparators per group for each of the two landing ports (msg and
+  ist), 4,096 in all, and each of the 512 lanes applies one comparison result
+  per cycle to its group's vectors. The node records are flops in the lanes,
+  because every record is read in every cycle.
 - Signed 24-bit score with running bounds. A message is decided in the cycle
   after its last tree exits, or earlier with early decision on, when its
   bounds clear a threshold. Decisions leave out of message order, and log
@@ -46,8 +65,9 @@ sends (σ, ρ)-regulated buy and sell triggers on AXI4-Stream. It runs on one
   records, and a kill switch.
 - Double-banked profiles with a checked loader (CRC-32 and every range
   check), canary vectors run in receive idle time, commit at a sequence or at
-  the next message, rollback and epochs. A rollback or forced commit queued
-  behind a running canary stops it, so it never waits on live traffic.
+  the next message, rollback and epochs. Images and vectors are read by an
+  AXI4 manager with up to 16 reads in flight. A rollback or forced commit
+  queued behind a running canary stops it, so it never waits on live traffic.
 - AXI4-Lite registers, a 16-credit command queue, status FIFO, feed
   configuration, 45 statistics counters and seven interrupt causes.
 - A decision log that writes a 128-bit record for every message into a host
@@ -103,11 +123,14 @@ of ofg_trg, the gate-level build and other test builds shared the machine
 | Every build cold, layout and gate-level build alongside | 1,014 s | 922 s | 1,059 s | 1,395 s | 1,953 s | 3,916 s | 65 min 16 s | 15,511 s |
 
 Each time is the second at which the target ended, counted from the start of
-`make ci`. On an idle machine lint, elab, test and mutants end within the ten
-minutes that CI aims at for them, and the whole run, with the proofs and the
-coverage run that CI adds once every unit runs at the top level, within its
-half hour. The runs with cold caches beside other jobs took 37, 32 and 65
-minutes, over that aim.
+`make ci`. The first two rows ran on an earlier tree of 321 checks. With every
+build warm, lint, elab, test and mutants ended within the ten minutes that CI
+aims at for them, and the whole run, with the proofs and the coverage run that
+CI adds once every unit runs at the top level, within its half hour. With the
+coverage builds cold beside them, `make test` ended at 885 s, over the ten
+minutes. The runs with cold caches beside other jobs took 37, 32 and 65
+minutes, over the half hour. The current tree of 478 checks has not been run
+on an idle machine.
 
 The swap-safety target of 1,000 commits under line-rate load runs in
 `make swap` (top.test_swap_safety with `OFG_SWAP_COMMITS=1000`), outside CI.
@@ -125,19 +148,28 @@ takes 23 % to 73 % more CPU time per test, so `make test` stays uninstrumented.
 The figures below were measured by the runs named in each row, on Verilator
 5.052 with the bound checkers on. Latency is counted from the XGMII cycle that
 carries the last byte of the last feature the decision needed to the cycle in
-which the trigger's `tvalid` rises.
+which the trigger's `tvalid` rises. The RTL and tests have not changed since
+commit 9e4ce64. The latency, throughput and score tests fail when their target
+is missed, so their pass in the CI run of that commit shows that the targets
+held there, and the worst figures they printed are those of the commit named
+in the row.
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
-| Latency, 16 and 32 trees | 16 cycles | worst 15 over 80 random messages per shape; worst 16 with four 512-node features back to back (16 trees), 9 for a decision before a late key | `make test` (top.test_latency) |
-| Latency, 64 and 128 trees | 20 cycles | worst 18 over 80 random messages per shape; worst 19 with four 512-node features back to back (128 trees) | `make test` (top.test_latency) |
-| Throughput, 32-byte messages | line rate, no drops | 4.55 to 4.56 cycles per message decided against 4.58 arriving, no datagram dropped, for all four line-rate profiles | `make test` (top.test_throughput) |
-| Scores against the model | bit-exact | bit-exact for all four shapes | `make test` (top.test_eval_scores, top.test_smoke) |
-| Swap safety | 1,000 commits under full load, no mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages in back-to-back frames, every trigger's epoch and score from the model under its bank, no datagram dropped, met | `make swap` (top.test_swap_safety) |
+| Latency, 16 and 32 trees | 16 cycles when no feature drives more than 512 nodes | worst 15 over 80 random messages per shape; worst 16 with four 512-node features back to back (16 trees), 9 for a decision before a late key; on commit b440c0e | `make test` (top.test_latency) |
+| Latency, 64 and 128 trees | 20 cycles when no feature drives more than 512 nodes | worst 18 over 80 random messages per shape; worst 19 with four 512-node features back to back (128 trees); on commit b440c0e | `make test` (top.test_latency) |
+| Throughput, 32-byte messages | full line rate in maximum-size datagrams under the largest profile, no drops | 4.55 to 4.56 cycles per message decided against 4.58 arriving, no datagram dropped, for all four line-rate profiles; on commit d28eaa2 | `make test` (top.test_throughput) |
+| Scores against the model | every score bit-exact | bit-exact for all four shapes; the model's scores equal those of onnxruntime's tree-ensemble regressor | `make test` (top.test_eval_scores, top.test_smoke, model.test_onnx) |
+| Swap safety | 1,000 commits under full load, no mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages in back-to-back frames, every trigger's epoch and score from the model under its bank, no datagram dropped, met on commit 2e06b22; not run on the current RTL, where `make test` runs the same test with 40 commits | `make swap` (top.test_swap_safety) |
+| Regulation | at most σ + ρt triggers in any t cycles over the regulator sweep (1/5 to 16/80 at ρ = 0.2, 1/2 to 16/32 at ρ = 0.5) | every setting of the sweep within its bound, with `tready` free and held low about a third of the cycles; no trigger counts are recorded | `make test` (top.test_regulators::test_regulator_sweep, test_regulator_sweep_throttled) |
 | Line and branch coverage per unit | 90 % of lines and branches | every unit met: lines 97.8 % (trg) to 100 %, branches 96.7 % (msg) to 100 %, over the 260 tests of every suite, in the CI run of commit 9e4ce64 | `make coverage` |
 | Cover points of the verification plan | every point hit | 52 of 52 hit, the requirements' five corner cases included, in the CI run of commit 9e4ce64 | `make coverage` |
-| Formal proofs at two trees of depth 2 and other small sizes | one epoch per message, early decisions that agree with the full score, at most σ + ρt triggers in any t cycles | 11 passed in 45 s in the CI run of the fifth row above: trg bucket bound, fsb, mdl, log FIFO, command queue FIFO and rx payload FIFO (depth 4) ownership and order, csr dispatch and credits, and the M37 equivalence unbounded; csr command order and urgent count bounded at depth 8; acc early decision bounded at depth 7; carry-save tree complete at 4 operands | `make formal` |
-| Synthesis of the full design, slow corner, 2.56 ns | 0 ps or more | on commit fac425e: 2,822,921 cells and 280 macros in 433,530 µm², worst setup +215.5 ps, no negative slack, worst hold +5.3 ps before layout; msg, mdl, trg, csr and cmp have changed since, and trg, csr and cmp at its layout size meet alone (`make synth SYNTH_TOP=<unit>`); per-unit figures below | `make synth` |
+| Formal proofs at two trees of depth 2 and other small sizes | one epoch per message, early decisions that agree with the full score, at most σ + ρt triggers in any t cycles | 11 passed in 45 s in the CI run of commit 9e4ce64: trg bucket bound, fsb, mdl, log FIFO, command queue FIFO and rx payload FIFO (depth 4) ownership and order, csr dispatch and credits, and the M37 equivalence unbounded; csr command order and urgent count bounded at depth 8; acc early decision bounded at depth 7; carry-save tree complete at 4 operands | `make formal` |
+| Mutants | 30 one-line faults drawn across the units, half in control logic, every survivor caught by a new test or proved equivalent, at most two waived | 30 rows, three per unit, 15 in control and 15 in data; every row passed in the CI run of commit 9e4ce64, with M08 waived, M31 proved equivalent by eqy (not re-run in CI) and M37 by the proof fsb_mapped | `make mutants` |
+| Lint and elaboration | Verilator -Wall and slang with every waiver given a reason; no unintended latch, combinational loop, undriven or multiply driven net | passed in the CI run of commit 9e4ce64 | `make lint`, `make elab` |
+| Bank protocol models | each Murphi model within five minutes, what it leaves out stated | four models, their checks and omissions in the interface specification (section Protocol check); no run time or state count is recorded | `make model` |
+| CI time | lint, elab and test within ten minutes, the whole run with coverage, formal and mutants within half an hour (aims) | 473 s for lint to test and 12 min 22 s in all with every build warm on an idle machine, on an earlier tree of 321 checks; 65 min 16 s for the 478 checks of commit 9e4ce64 with every cache cold beside other jobs; no idle-machine run of the current tree | `make ci` |
+| Synthesis of the full design, slow corner, 2.56 ns | 0 ps or more | on commit fac425e: 2,822,921 cells and 280 macros in 433,530 µm², worst setup +215.5 ps, no negative slack, worst hold +5.3 ps before layout; msg, mdl, trg, csr and cmp have changed since, trg, csr and cmp at its layout size meet alone (`make synth SYNTH_TOP=<unit>`), and msg and mdl have not been synthesized since; per-unit figures below | `make synth` |
 | Layout of every unit, slow and fast corners, 2.56 ns | every net routed, no router DRC, no negative setup or hold slack | ofg_rx, ofg_acc, ofg_trg and ofg_log pass on their current RTL; ofg_csr passed before its last change; the first ofg_ist and ofg_fsb attempts missed; ofg_cmp was stopped in detailed routing; ofg_msg and ofg_mdl not yet laid out; table below | `make pnr` |
 | Gate-level simulation | netlist leaves reset from X with every control output known, passes one top-level test | every control output known in the 5,000 cycles after reset for all ten unit netlists of commit 9e4ce64 (ofg_cmp at two groups of eight lanes); top.test_smoke::test_smoke passes on ofg_top with the nine other unit netlists (351,549 cells) and ofg_cmp as RTL | `make gls` |
 
@@ -226,10 +258,10 @@ and a gate-level build, with its data registers without reset. ofg_rx
 took 19 minutes on six cores with a peak of 5.2 GB, after its frame-end and
 check-order change. ofg_csr passed on commit 94ad3db (93 minutes on five
 cores, 14.3 GB in detailed routing), and its RTL has changed since, because a
-LOG_RD_INDEX write outside the ring is now refused, so it must be laid out
-again. ofg_log was laid out on two cores with the
-earlier hold margin of 5 ps, and needed 124 hold buffers, all at inputs of its
-two register-file macros, which need 50 ps of hold.
+LOG_RD_INDEX write outside the ring is now refused and its data registers have
+no reset, so it must be laid out again. ofg_log was laid out on two cores with
+the earlier hold margin of 5 ps, and needed 124 hold buffers, all at inputs of
+its two register-file macros, which need 50 ps of hold.
 
 ofg_acc passes on its second attempt (six cores, 76 minutes, 13.9 GB). The
 first attempt, with the earlier 5 ps hold margin, missed hold at the fast
@@ -317,7 +349,8 @@ input register in each unit, with readies from flops. The second missed by
 chosen without that decision.
 
 The RTL of five units has changed since commit fac425e: msg (a loop index of
-its field walk, and no rx item taken before ist has finished its reset walk),
+its field walk, no rx item taken before ist has finished its reset walk, data
+registers without reset and fewer memory reads),
 mdl (a loop index), trg and csr (data registers without reset) and cmp (the
 oldest-context select and heap layout written once, and a parallel exit
 select). The full design has not been synthesized again since. The table
@@ -388,9 +421,10 @@ Failing tests stay in the suite and are listed with their reasons in
 
 - ofg_cmp compares every record a landing covers in the cycle after the push,
   two ports of 128 comparators in each group, so that a lane only picks result
-  bits. The unit is 2,466,808 cells (309,326 µm² in `make synth`), most of the
-  design's area. Its 16 node-record arrays stay in flops above the 4,096-bit
-  macro threshold, because every word is read in the same cycle.
+  bits. The unit is 2,466,808 cells (309,326 µm² in `make synth` on commit
+  fac425e), most of the design's area. Its 16 node-record arrays stay in
+  flops above the 4,096-bit macro threshold, because every word is read in the
+  same cycle.
 - Each comparator group updates the vectors of two contexts per cycle, the
   two oldest with records waiting in it. A lane with records of a third
   context waits until one of the two has none left in its group.
@@ -399,23 +433,30 @@ Failing tests stay in the suite and are listed with their reasons in
   most 32 driving features.
 - Keys chosen to share one pair of buckets still fail after eight, because a
   move can only take a resident to the other bucket of the same pair. No set
-  of 4,096 random keys refused a key in 10,000 sets of the reference model.
+  of 4,096 random keys refused a key in 10,000 sets of the reference model
+  (`dv/unit/ist/map_capacity.py`, which no make target runs).
 - A map edit, a move included, waits for cycles that message lookups leave
   free. Messages short enough to bring a key in every cycle hold an edit until
-  the traffic leaves a free cycle. Back-to-back 32-byte messages leave a move
-  13 cycles long.
+  the traffic leaves a free cycle (187 and 386 cycles in the move tests of
+  ist.test_ist). Back-to-back 32-byte messages leave a move 8 to 17 cycles
+  long, and ist.test_ist checks the specification's bound of 40 cycles at that
+  pace. Both run in `make test`.
 - The latency targets hold up to the line rate of 32-byte messages. Shorter
   messages back to back arrive faster than one in four cycles, queue, and
-  exceed them (27 cycles for 23-byte messages on 128 trees).
-- A canary still makes no progress under sustained traffic, and without an
-  urgent command queued the model commands behind it wait for it.
+  exceed them. Ten 23-byte messages on 128 trees reached 27 cycles against 20,
+  and 21-byte messages on 16 trees of depth 7 reached 126 cycles against 16
+  with payload stalls. No test of `make test` measures these cases.
+- A canary runs only while the receive side is idle, so under sustained
+  traffic it makes no progress (interface specification, section Canary).
+  Model commands queued behind it wait until traffic stops or an urgent
+  rollback or forced commit stops the canary, which the canary-stop tests of
+  `make test` check under traffic.
 - The early-decision proof of acc is bounded at depth 7, and the command order
   and urgent count of ofg_csr_cmd are proved to depth 8 only
   (microarchitecture, section Formal proofs).
 - Besides the unit testbenches of cmp, acc and ist, a small trigger unit suite
   covers the output stage rule on its own.
-- Mutants: 30 rows over all ten units run in CI. M08 is waived with a
-  reason. M31 is proved equivalent by eqy (`dv/unit/acc/csa_levels.eqy`, not
-  re-run in CI), and M37 (the context's mapped flag set at allocation) by the
-  SymbiYosys proof `fsb_mapped` of `make formal`, which compares the unit with
-  its mutant from reset.
+- `make test` runs every top-level test with Verilator seed 61220. With seed
+  4242 every test of top.test_smoke stops at the first clock edge on the
+  `a_status_room` assertion of the mdl checker, and the cause has not been
+  traced (`sim::reset_without_edge`).
