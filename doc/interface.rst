@@ -1443,10 +1443,10 @@ The opcodes are listed in the table.
 
 A status word has bit 31 set, the opcode in bits 27:24, the tag in bits 23:16,
 the result code in bits 15:8 and a detail byte in bits 7:0. The detail byte is
-the way for ``inst_map``, the regulator index for ``reg_set``, the opcode
-byte for BAD_OPCODE, bits 7:0 of the vector index for MISMATCH and bits 7:0 of
-the vectors compared for STOPPED, and 0 otherwise. The codes are listed in the
-table.
+the way for an ``inst_map`` answered OK, the regulator index for ``reg_set``,
+the opcode byte for BAD_OPCODE, bits 7:0 of the vector index for MISMATCH and
+bits 7:0 of the vectors compared for STOPPED, and 0 otherwise. The codes are
+listed in the table.
 
 .. list-table::
    :header-rows: 1
@@ -1538,7 +1538,9 @@ on. A vector makes no trigger, no log record and no slot-state update.
 The status word is OK when every vector matched, or MISMATCH for the vector
 with the lowest index whose score differs. CANARY_INDEX, CANARY_EXPECTED and
 CANARY_SCORE (section 8) then give that index and both scores. The three
-registers read 0 from the start of a canary until it finds a mismatch.
+registers read 0 from the start of a canary until it finds a mismatch. A
+canary that ends at once with STOPPED (section 11.2) has started, so it also
+leaves them and CANARY_CHECKED at 0.
 
 10. Profile image
 =================
