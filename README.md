@@ -29,8 +29,9 @@ comparator node records are held in flops instead of banked SRAM because
 every record is read in every cycle. The latency, throughput and exactness
 targets hold in `make test` up to the line rate of 32-byte messages, and
 coverage, cover points, proofs and mutants pass in `make ci`. The
-1,000-commit run of `make swap` and the full-design `make synth` were made on
-earlier RTL and have not been repeated, and the gate-level smoke test of
+1,000-commit run of `make swap` and the bank protocol models of `make model`
+pass on this RTL. The full-design `make synth` was made on earlier RTL, and
+the gate-level smoke test of
 `make gls` runs with ofg_cmp as RTL. No entry of `dv/known_issues.txt` is a
 data corruption or a hang, and one stop of the mdl checker at the first clock
 edge with Verilator seed 4242 has not been traced. The layout state of every
@@ -160,14 +161,14 @@ in the row.
 | Latency, 64 and 128 trees | 20 cycles when no feature drives more than 512 nodes | worst 18 over 80 random messages per shape; worst 19 with four 512-node features back to back (128 trees); on commit b440c0e | `make test` (top.test_latency) |
 | Throughput, 32-byte messages | full line rate in maximum-size datagrams under the largest profile, no drops | 4.55 to 4.56 cycles per message decided against 4.58 arriving, no datagram dropped, for all four line-rate profiles; on commit d28eaa2 | `make test` (top.test_throughput) |
 | Scores against the model | every score bit-exact | bit-exact for all four shapes; the model's scores equal those of onnxruntime's tree-ensemble regressor | `make test` (top.test_eval_scores, top.test_smoke, model.test_onnx) |
-| Swap safety | 1,000 commits under full load, no mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages in back-to-back frames, every trigger's epoch and score from the model under its bank, no datagram dropped, met on commit 2e06b22; not run on the current RTL, where `make test` runs the same test with 40 commits | `make swap` (top.test_swap_safety) |
+| Swap safety | 1,000 commits under full load, no mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages in back-to-back frames, every trigger's epoch and score from the model under its bank, no datagram dropped, met on commit b4472b2 (the RTL of 9e4ce64) in 6 min 54 s; `make test` runs the same test with 40 commits | `make swap` (top.test_swap_safety) |
 | Regulation | at most σ + ρt triggers in any t cycles over the regulator sweep (1/5 to 16/80 at ρ = 0.2, 1/2 to 16/32 at ρ = 0.5) | every setting of the sweep within its bound, with `tready` free and held low about a third of the cycles; no trigger counts are recorded | `make test` (top.test_regulators::test_regulator_sweep, test_regulator_sweep_throttled) |
 | Line and branch coverage per unit | 90 % of lines and branches | every unit met: lines 97.8 % (trg) to 100 %, branches 96.7 % (msg) to 100 %, over the 260 tests of every suite, in the CI run of commit 9e4ce64 | `make coverage` |
 | Cover points of the verification plan | every point hit | 52 of 52 hit, the requirements' five corner cases included, in the CI run of commit 9e4ce64 | `make coverage` |
 | Formal proofs at two trees of depth 2 and other small sizes | one epoch per message, early decisions that agree with the full score, at most σ + ρt triggers in any t cycles | 11 passed in 45 s in the CI run of commit 9e4ce64: trg bucket bound, fsb, mdl, log FIFO, command queue FIFO and rx payload FIFO (depth 4) ownership and order, csr dispatch and credits, and the M37 equivalence unbounded; csr command order and urgent count bounded at depth 8; acc early decision bounded at depth 7; carry-save tree complete at 4 operands | `make formal` |
 | Mutants | 30 one-line faults drawn across the units, half in control logic, every survivor caught by a new test or proved equivalent, at most two waived | 30 rows, three per unit, 15 in control and 15 in data; every row passed in the CI run of commit 9e4ce64, with M08 waived, M31 proved equivalent by eqy (not re-run in CI) and M37 by the proof fsb_mapped | `make mutants` |
 | Lint and elaboration | Verilator -Wall and slang with every waiver given a reason; no unintended latch, combinational loop, undriven or multiply driven net | passed in the CI run of commit 9e4ce64 | `make lint`, `make elab` |
-| Bank protocol models | each Murphi model within five minutes, what it leaves out stated | four models, their checks and omissions in the interface specification (section Protocol check); no run time or state count is recorded | `make model` |
+| Bank protocol models | each Murphi model within five minutes, what it leaves out stated | four models pass on commit b4472b2 with rumur 2025.02.02: bank_messages 3,470,816 states in 166 s, bank_pipeline 1,295,256 in 95 s, canary_queue 1,081,944 in 46 s, canary_pipeline 9,338 in 5 s; their checks and omissions are in the interface specification (section Protocol check) | `make model` |
 | CI time | lint, elab and test within ten minutes, the whole run with coverage, formal and mutants within half an hour (aims) | 473 s for lint to test and 12 min 22 s in all with every build warm on an idle machine, on an earlier tree of 321 checks; 65 min 16 s for the 478 checks of commit 9e4ce64 with every cache cold beside other jobs; no idle-machine run of the current tree | `make ci` |
 | Synthesis of the full design, slow corner, 2.56 ns | 0 ps or more | on commit fac425e: 2,822,921 cells and 280 macros in 433,530 µm², worst setup +215.5 ps, no negative slack, worst hold +5.3 ps before layout; msg, mdl, trg, csr and cmp have changed since, trg, csr and cmp at its layout size meet alone (`make synth SYNTH_TOP=<unit>`), and msg and mdl have not been synthesized since; per-unit figures below | `make synth` |
 | Layout of every unit, slow and fast corners, 2.56 ns | every net routed, no router DRC, no negative setup or hold slack | ofg_rx, ofg_acc, ofg_trg and ofg_log pass on their current RTL; ofg_csr passed before its last change; the first ofg_ist and ofg_fsb attempts missed; ofg_cmp was stopped in detailed routing; ofg_msg and ofg_mdl not yet laid out; table below | `make pnr` |
