@@ -100,7 +100,8 @@ machine that has run CI before. Every test runs in its own simulator, the
 longest first, and its time-out counts processor time, so a loaded machine
 does not fail it. `make model` runs the Murphi models of the bank protocol,
 and `make synth` and `make pnr` run the implementation flow. None of these
-three run in CI.
+three run in CI. `make model` needs the Debian package rumur, which `.ci/run`
+does not install.
 
 Two clean-clone runs of `.ci/run` with an empty HOME (`CI=true`) on an
 8-core machine running nothing else gave the first two rows of the table. The
