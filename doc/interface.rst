@@ -827,10 +827,11 @@ admitted. A trigger already presented on the stream completes its handshake
 and then gets a cancel. A trigger waiting behind a presented confirm or cancel
 when the halt acts is presented after that record's handshake, completes its
 own handshake and then also gets a cancel. Every trigger that has left without
-its confirm or cancel gets a cancel, and nothing more is sent for it. A
-confirm that is queued but not yet presented on the stream when the halt acts
-is replaced by a cancel, while a confirm already presented completes its
-handshake unchanged. Tokens are not refunded. ``eng_resume`` reopens
+its confirm or cancel gets a cancel, and nothing more is sent for it. These
+cancels are queued when the halt acts and do not wait for the status of their
+frames. A confirm that is queued but not yet presented on the stream when the
+halt acts is replaced by a cancel, while a confirm already presented completes
+its handshake unchanged. Tokens are not refunded. ``eng_resume`` reopens
 admission. An ``eng_halt`` while the engine is halted and an ``eng_resume``
 while it runs have no effect.
 
