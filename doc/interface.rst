@@ -1320,7 +1320,8 @@ condition at the time of the read.
 burst is issued. Bursts already issued complete, and their responses are
 counted when they are errors but never move the write index. When the last
 response has arrived, the records still queued are discarded, and LOG_WR_INDEX
-stays at the first slot of the failed burst. The host re-enables logging by
+stays at the first slot of the failed burst. Discarded records are counted under
+no counter, and only the gap bit of the next record written marks their loss. The host re-enables logging by
 writing 1 to LOG_CTRL.enable, which clears LOG_STATUS bit 2. The next record
 is written at LOG_WR_INDEX, over the failed slots, with its gap bit set.
 Records released after the re-enable but before the discard has finished are
