@@ -30,8 +30,8 @@ every record is read in every cycle. The latency, throughput and exactness
 targets hold in `make test` up to the line rate of 32-byte messages, and
 coverage, cover points, proofs and mutants pass in `make ci`. The
 1,000-commit run of `make swap` and the bank protocol models of `make model`
-pass on this RTL. The full-design `make synth` was made on earlier RTL, and
-the gate-level smoke test of
+pass on this RTL, and so does the full-design `make synth`. The gate-level
+smoke test of
 `make gls` runs with ofg_cmp as RTL. No entry of `dv/known_issues.txt` is a
 data corruption or a hang, and one stop of the mdl checker at the first clock
 edge with Verilator seed 4242 has not been traced. The layout state of every
@@ -171,7 +171,7 @@ in the row.
 | Lint and elaboration | Verilator -Wall and slang with every waiver given a reason; no unintended latch, combinational loop, undriven or multiply driven net | passed in the CI run of commit 9e4ce64 | `make lint`, `make elab` |
 | Bank protocol models | each Murphi model within five minutes, what it leaves out stated | four models pass on commit b4472b2 with rumur 2025.02.02: bank_messages 3,470,816 states in 166 s, bank_pipeline 1,295,256 in 95 s, canary_queue 1,081,944 in 46 s, canary_pipeline 9,338 in 5 s; their checks and omissions are in the interface specification (section Protocol check) | `make model` |
 | CI time | lint, elab and test within ten minutes, the whole run with coverage, formal and mutants within half an hour (aims) | 473 s for lint to test and 12 min 22 s in all with every build warm on an idle machine, on an earlier tree of 321 checks; 65 min 16 s for the 478 checks of commit 9e4ce64 with every cache cold beside other jobs; no idle-machine run of the current tree | `make ci` |
-| Synthesis of the full design, slow corner, 2.56 ns | 0 ps or more | on commit fac425e: 2,822,921 cells and 280 macros in 433,530 µm², worst setup +215.5 ps, no negative slack, worst hold +5.3 ps before layout; msg, mdl, trg, csr and cmp have changed since, trg, csr and cmp at its layout size meet alone (`make synth SYNTH_TOP=<unit>`), and msg and mdl have not been synthesized since; per-unit figures below | `make synth` |
+| Synthesis of the full design, slow corner, 2.56 ns | 0 ps or more | on commit b4472b2 (the RTL of 9e4ce64): 2,837,871 cells and 280 macros in 433,532 µm², worst setup +220.8 ps, no negative slack, worst hold +5.3 ps before layout; per-unit figures below | `make synth` |
 | Layout of every unit, slow and fast corners, 2.56 ns | every net routed, no router DRC, no negative setup or hold slack | ofg_rx, ofg_acc, ofg_trg and ofg_log pass on their current RTL; ofg_csr passed before its last change; the first ofg_ist and ofg_fsb attempts missed; ofg_cmp was stopped in detailed routing; ofg_msg and ofg_mdl not yet laid out; table below | `make pnr` |
 | Gate-level simulation | netlist leaves reset from X with every control output known, passes one top-level test | every control output known in the 5,000 cycles after reset for all ten unit netlists of commit 9e4ce64 (ofg_cmp at two groups of eight lanes); top.test_smoke::test_smoke passes on ofg_top with the nine other unit netlists (351,549 cells) and ofg_cmp as RTL | `make gls` |
 
@@ -318,31 +318,33 @@ when a section of the tool output is missing or cannot be read. A break that
 node-record arrays of 64 × 92 bits are the only such case, because every word
 is read in the same cycle.
 
-The table gives the figures of `make synth` on commit fac425e. The run took
-87 minutes with a peak of 12.7 GB while a layout and test builds shared the
-machine. The earlier run on commit 26fe47d took 41 minutes on a quieter
-machine. OpenSTA needs 12.7 GB of free memory, and the kernel stopped it once
-in an earlier run when less was left beside other jobs.
+The table gives the figures of `make synth` on commit b4472b2, whose RTL is
+that of commit 9e4ce64. The run took 49 minutes with a peak of 12.7 GB while a
+layout and test builds shared the machine. OpenSTA needs 12.7 GB of free
+memory, and the kernel stopped it once in an earlier run when less was left
+beside other jobs.
 
 | Unit | Cells | Macros | Area µm² | Setup inside | Setup entering | Hold | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| ofg_acc | 22,218 | 32 fakeram7_128x64 | 13,709 | +288.1 ps | +216.5 ps | +78.3 ps | `make synth` |
-| ofg_cmp | 2,466,808 | none | 309,326 | +795.6 ps | +1,340.2 ps | +68.4 ps | `make synth` |
-| ofg_csr | 39,998 | none | 5,731 | +1,554.3 ps | +1,189.3 ps | +18.9 ps | `make synth` |
-| ofg_fsb | 19,504 | 56 fakeregfile_128x64 | 17,844 | +786.3 ps | +216.5 ps | +67.2 ps | `make synth` |
-| ofg_ist | 61,396 | 156 fakeregfile_128x64 | 50,226 | +694.5 ps | +1,241.3 ps | +67.2 ps | `make synth` |
+| ofg_acc | 22,058 | 32 fakeram7_128x64 | 13,694 | +220.8 ps | +349.9 ps | +78.0 ps | `make synth` |
+| ofg_cmp | 2,484,694 | none | 309,536 | +768.9 ps | +1,360.8 ps | +68.4 ps | `make synth` |
+| ofg_csr | 39,508 | none | 5,794 | +1,633.7 ps | +1,168.4 ps | +18.9 ps | `make synth` |
+| ofg_fsb | 19,348 | 56 fakeregfile_128x64 | 17,817 | +789.4 ps | +349.9 ps | +67.2 ps | `make synth` |
+| ofg_ist | 60,532 | 156 fakeregfile_128x64 | 50,174 | +863.9 ps | +1,137.3 ps | +67.2 ps | `make synth` |
 | ofg_log | 6,495 | 2 fakeregfile_128x64 | 1,484 | +1,547.4 ps | +1,306.8 ps | +47.3 ps | `make synth` |
-| ofg_mdl | 48,848 | none | 6,837 | +1,241.2 ps | +215.5 ps | +42.6 ps | `make synth` |
-| ofg_msg | 115,518 | 24 fakeregfile_128x64 | 20,004 | +378.1 ps | +215.5 ps | +67.2 ps | `make synth` |
-| ofg_rx | 7,421 | 8 fakeregfile_128x64 | 3,223 | +1,527.7 ps | +491.5 ps | +5.3 ps | `make synth` |
-| ofg_trg | 34,710 | 2 fakeregfile_128x64 | 5,144 | +1,484.6 ps | +783.8 ps | +74.9 ps | `make synth` |
-| ofg_top | 2,822,921 | 280 | 433,530 | | +215.5 ps | +5.3 ps | `make synth` |
+| ofg_mdl | 49,035 | none | 6,881 | +1,354.2 ps | +338.6 ps | +42.6 ps | `make synth` |
+| ofg_msg | 114,825 | 24 fakeregfile_128x64 | 19,892 | +434.0 ps | +338.6 ps | +67.2 ps | `make synth` |
+| ofg_rx | 7,584 | 8 fakeregfile_128x64 | 3,244 | +1,607.3 ps | +527.2 ps | +5.3 ps | `make synth` |
+| ofg_trg | 33,787 | 2 fakeregfile_128x64 | 5,014 | +1,546.7 ps | +827.0 ps | +83.6 ps | `make synth` |
+| ofg_top | 2,837,871 | 280 | 433,532 | | +338.6 ps | +5.3 ps | `make synth` |
 
 The macros (32 fakeram7_128x64 and 248 fakeregfile_128x64) take 79,254 µm²
 of the area. Every path meets, with no negative slack in total. The worst
-path, at +215.5 ps, runs from the message type register of msg through mdl
-and back to the landing-row registers of msg, and the next, at +216.5 ps, from
-the exit registers of cmp through acc to the retire context of fsb. Two runs before commit 26fe47d
+path, at +220.8 ps, runs from a leaf memory of acc to its decision register,
+and the worst path between units, at +338.6 ps, from the message type register
+of msg through mdl and back to the landing-row registers of msg. The run on
+commit fac425e, before the changes listed next, gave 2,822,921 cells, 433,530
+µm² and +215.5 ps. Two runs before commit 26fe47d
 missed. The first missed by 3,046 ps on the profile write bus, which the
 loader decoded from its beat counter and fanned out unregistered to 90 inputs
 in five units. The bus now runs from an output register in the loader to one
@@ -350,12 +352,11 @@ input register in each unit, with readies from flops. The second missed by
 8.9 ps from the header decision in rx into msg, and the item word in rx is now
 chosen without that decision.
 
-The RTL of five units has changed since commit fac425e: msg (a loop index of
+Five units changed between commits fac425e and 9e4ce64: msg (a loop index of
 its field walk, no rx item taken before ist has finished its reset walk, data
-registers without reset and fewer memory reads),
-mdl (a loop index), trg and csr (data registers without reset) and cmp (the
-oldest-context select and heap layout written once, and a parallel exit
-select). The full design has not been synthesized again since. The table
+registers without reset and fewer memory reads), mdl (a loop index), trg and
+csr (data registers without reset) and cmp (the oldest-context select and heap
+layout written once, and a parallel exit select). The table
 below gives `make synth SYNTH_TOP=<unit>` of trg and csr before and after
 their change, and of cmp at its layout size (`OFG_PARAMS="GROUPS 1 LANES 4"`).
 It synthesizes the unit alone and times it at the slow corner against the
