@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 
 from . import params as p
 from .canary import CanaryRun, Outcome
-from .ensemble import decide, early_decision_step, resolution_steps
+from .ensemble import bounds_after, decide, early_decision_step, resolution_steps
 from .feed import FeedConfig, split_datagram
 from .frames import RxConfig, rx_check
 from .image import IMAGE_BYTES, LoadError, parse_image
@@ -23,6 +23,9 @@ EPOCH_MASK = 0xFFFF
 # A decision taken this many body bytes ahead of the end of a cut frame has
 # certainly been taken before the abort; a later one may or may not have been.
 CUT_MARGIN = 32 * 8
+
+# Payload bytes 8j to 8j + 7 form receive data item j and reach the framer together.
+ITEM_BYTES = 8
 
 
 def serial_reached(seq, target):
@@ -57,6 +60,9 @@ class MessageResult:
     needed_byte: int = None
     early_byte: int = None
     early_decision: int = None
+    full_item: int = None
+    early_item: int = None
+    early_bound: int = None
     refused: bool = False
     cut_byte: int = None
     uncertain: bool = False
@@ -416,25 +422,40 @@ class Engine:
         on what landed before the cut, or the bounds decide it early.
         """
         ensemble = profile.ensemble
+        values = features.values
         arrival = {feature: max(byte, type_at) for feature, byte in features.ready.items()}
-        steps = resolution_steps(ensemble, features.values, arrival)
+        steps = resolution_steps(ensemble, values, arrival)
+
+        # The early bit follows data items, because the features whose last bytes
+        # share an item land in one cycle.
+        items = {feature: (message.body_at + byte) // ITEM_BYTES
+                 for feature, byte in arrival.items()}
+        item_steps = resolution_steps(ensemble, values, items)
         taken = None
         if None not in steps:
-            message.score = ensemble.score(features.values)
+            message.score = ensemble.score(values)
             message.full_byte = max(steps)
+            message.full_item = max(item_steps)
             taken = (message.full_byte, decide(message.score, profile.buy, profile.sell))
         if profile.early:
-            step, decision = early_decision_step(ensemble, features.values, steps, profile.buy,
+            step, decision = early_decision_step(ensemble, values, steps, profile.buy,
                                                  profile.sell)
+            item, _decision = early_decision_step(ensemble, values, item_steps, profile.buy,
+                                                  profile.sell)
             # starting bounds that fix the decision decide at the first exit, so a
             # message whose trees never exit is not decided
             if step == -1:
                 exits = [exit_step for exit_step in steps if exit_step is not None]
                 step = max(min(exits), type_at) if exits else None
                 decision = decision if exits else None
+                item = min(exit_item for exit_item in item_steps if exit_item is not None) \
+                    if exits else None
             if decision is not None:
                 message.early_byte = step
                 message.early_decision = decision
+                message.early_item = item
+                lower, upper = bounds_after(ensemble, values, item_steps, item)
+                message.early_bound = {DEC_BUY: lower, DEC_SELL: upper}.get(decision)
                 taken = (message.early_byte, decision)
         if taken is None:
             return

@@ -5,7 +5,7 @@
 
 import random
 
-from .ensemble import dealt_ensemble, even_deal, random_ensemble, spread_counts
+from .ensemble import Ensemble, Tree, dealt_ensemble, even_deal, random_ensemble, spread_counts
 from .profile import (FEATURES, ROLE_KEY, ROLE_PRICE, ROLE_SIZE, MessageType, Profile, constant_entry,
                       derived_entry, field_entry, random_quantizer)
 
@@ -225,3 +225,71 @@ def byte_fields_profile(shape, seed, buy=BUY_ALWAYS, sell=SELL_NEVER, types=2):
                                leaf_range=(-2000, 2000))
     return Profile(ensemble=ensemble, types=message_types + [None] * (16 - types),
                    quantizers=quantizers, buy=buy, sell=sell, ewma_k=2)
+
+
+# ----------------------------------------------------------------------------
+# Three decisive trees behind fields placed around receive data items
+# ----------------------------------------------------------------------------
+ITEM_A = 0
+ITEM_B = 1
+ITEM_D = 2
+ITEM_FILLER = 3
+ITEM_TREES = {ITEM_A: 0, ITEM_B: 8, ITEM_D: 16}
+ITEM_LEAF = 1000
+ITEM_VALUE = 100
+ITEM_LENGTH = 78
+ITEM_D_EARLY = 5
+ITEM_D_LATE = 75
+
+# Name and last body bytes of A and B. A message body starts at payload byte
+# 18 + 80 i, so data items hold body bytes 8k + 6 to 8k + 13, and the XGMII
+# words of a frame started in lane 0 hold body bytes 8k + 4 to 8k + 11.
+ITEM_PAIRS = [
+    ("one item, one word", 48, 51),
+    ("one item, two words", 49, 53),
+    ("two items, one word", 53, 55),
+    ("two items, two words", 51, 57),
+]
+
+
+def item_tree(feature):
+    """Depth-4 tree on one feature: -100 exits at -1000, 0 at 0 and 100 at 1000."""
+    thresholds = [0, 50] + [-50] * 6 + [50] * 8
+    leaves = [-ITEM_LEAF] + [0] * 14 + [ITEM_LEAF]
+    return Tree(4, [0] + [feature] * 15, thresholds, leaves)
+
+
+def item_layouts():
+    """(name, last byte of A, of B, of D) for every type of item_profile, in type order."""
+    layouts = []
+    for d_last, where in ((ITEM_D_EARLY, "D first"), (ITEM_D_LATE, "D last")):
+        for name, a_last, b_last in ITEM_PAIRS:
+            layouts.append((f"{name}, {where}", a_last, b_last, d_last))
+    return layouts
+
+
+def item_profile(buy=ITEM_LEAF, sell=-ITEM_LEAF, early=True):
+    """128 trees of depth 4: trees 0, 8 and 16 on A, B and D, the rest on a
+    constant with every leaf 0, and one type per entry of item_layouts.
+
+    A and B are two-byte fields and D a one-byte field when it comes first.
+    """
+    trees = []
+    for index in range(128):
+        feature = {tree: feature for feature, tree in ITEM_TREES.items()}.get(index)
+        if feature is None:
+            trees.append(Tree(4, [0] + [ITEM_FILLER] * 15, [0] * 16, [0] * 16))
+        else:
+            trees.append(item_tree(feature))
+    message_types = []
+    for index, (_name, a_last, b_last, d_last) in enumerate(item_layouts()):
+        d_width = 1 if d_last == ITEM_D_EARLY else 2
+        fields = sorted([(a_last, 2, ITEM_A), (b_last, 2, ITEM_B), (d_last, d_width, ITEM_D)])
+        entries = [field_entry(1, 4, feature=KEY_FEATURE, land=False, role=ROLE_KEY),
+                   constant_entry(0, ITEM_FILLER)]
+        for last, width, feature in fields:
+            entries.append(field_entry(last - width + 1, width, feature=feature, signed=True))
+        message_types.append(MessageType(0x71 + index, entries))
+    return Profile(ensemble=Ensemble(0, trees),
+                   types=message_types + [None] * (16 - len(message_types)),
+                   buy=buy, sell=sell, early=early, ewma_k=3)

@@ -20,13 +20,14 @@ COUNTER_MASK = 0xFFFF_FFFF
 def early_bounds(message):
     """(must, may) for the early bit of a message's decision.
 
-    The model steps in body bytes and several trees exit in one step, so a
-    decision fixed in the step of the last exit may be taken at the last
-    exit (early bit clear) or just before it (set).
+    The model steps in receive data items, and the trees whose features end
+    in one item may exit in one cycle or over several. A decision fixed in
+    the item of the last exit may therefore be taken at the last exit (early
+    bit clear) or ahead of it (set).
     """
-    if message.early_byte is None or message.refused or message.no_model or message.unknown:
+    if message.early_item is None or message.refused or message.no_model or message.unknown:
         return False, False
-    if message.full_byte is None or message.early_byte < message.full_byte:
+    if message.full_item is None or message.early_item < message.full_item:
         return True, True
     return False, True
 

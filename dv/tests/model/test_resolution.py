@@ -7,9 +7,16 @@ import random
 
 import pytest
 
+from ofgmodel import params as p
+from ofgmodel.engine import Engine
 from ofgmodel.ensemble import (decide, early_decision_step, resolution_by_alive_vector,
                                resolution_steps)
-from ofgmodel.profiles import standard_profile
+from ofgmodel.feed import Quote, build_body, build_payload
+from ofgmodel.frames import udp_frame, with_fcs
+from ofgmodel.image import build_image
+from ofgmodel.profiles import (ITEM_A, ITEM_B, ITEM_D, ITEM_LENGTH, ITEM_VALUE, item_layouts,
+                               item_profile, standard_profile)
+from ofgmodel.stats import early_bounds
 from ofgmodel.vectors import message_vectors
 
 
@@ -68,3 +75,53 @@ def test_root_decides_before_late_features():
     arrival = {feature: (100 if feature in late else 0) for feature in range(64)}
     (step,) = resolution_steps(type(profile.ensemble)(0, [tree]), values, arrival)
     assert step == 0
+
+
+# ----------------------------------------------------------------------------
+# Early bit stepped per receive data item
+# ----------------------------------------------------------------------------
+UP, DOWN = ITEM_VALUE, -ITEM_VALUE
+
+# (A, B, D), then (must, may, bound) for A and B in one item and in two
+ITEM_CASES = {
+    "D first": [
+        ((UP, 0, UP), (False, True, None), (True, True, 1000)),
+        ((DOWN, 0, DOWN), (False, True, None), (True, True, -1000)),
+        ((UP, UP, UP), (False, True, None), (True, True, 1000)),
+        ((UP, UP, 0), (False, True, None), (False, True, None)),
+    ],
+    "D last": [
+        ((UP, UP, 0), (True, True, 1000), (True, True, 1000)),
+        ((DOWN, DOWN, UP), (True, True, -1000), (True, True, -1000)),
+        ((UP, 0, UP), (False, True, None), (False, True, None)),
+        ((UP, DOWN, 0), (False, True, None), (False, True, None)),
+    ],
+}
+
+
+def test_early_bit_steps_per_data_item():
+    """A decision fixed by A while B, in the same data item, exits last may
+    carry the early bit or not. With B one item later it must carry it, and
+    the record bound is taken after every exit of A's item."""
+    profile = item_profile()
+    engine = Engine()
+    image, _placement = build_image(profile)
+    assert engine.load(0, image) == p.OFG_ST_OK
+    engine.commit(0, tag=1, force=True)
+    rng = random.Random(77)
+    for index, (name, _a_last, _b_last, _d_last) in enumerate(item_layouts()):
+        cases = ITEM_CASES[name.split(", ")[-1]]
+        bodies = []
+        for values, _one, _two in cases:
+            fill = dict(zip((ITEM_A, ITEM_B, ITEM_D), values))
+            bodies.append(build_body(rng, profile, index, ITEM_LENGTH, Quote(0x10, fill=fill),
+                                     engine.feed))
+        payload = build_payload(100 * index, bodies, engine.feed)
+        result = engine.frame(with_fcs(udp_frame(payload, engine.rx)), stamp=index)
+        for message, (values, one, two) in zip(result.messages, cases):
+            must, may, bound = one if name.startswith("one item") else two
+            assert (message.body_at + 6) % 8 == 0, name
+            assert early_bounds(message) == (must, may), (name, values)
+            assert message.decision == decide(message.score, profile.buy, profile.sell)
+            if must:
+                assert message.early_bound == bound, (name, values, message.early_bound)

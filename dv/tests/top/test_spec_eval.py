@@ -1,11 +1,13 @@
 # ============================================================================
 # test_spec_eval.py
-# Evaluation corners: extremes, exact thresholds, missing features
+# Evaluation corners: extremes, thresholds, missing features, data items
 # ============================================================================
 
+import itertools
 import random
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from ofgmodel import params as p
 from ofgmodel.canary import passing_vectors, spoil
@@ -14,7 +16,9 @@ from ofgmodel.ensemble import (INT16_MAX, INT16_MIN, Ensemble, Tree, decide, sha
 from ofgmodel.feed import Quote, build_body, build_payload
 from ofgmodel.frames import PREAMBLE, truncated, udp_frame, with_fcs
 from ofgmodel.profile import MessageType, field_entry
-from ofgmodel.profiles import BUY_ALWAYS, SELL_NEVER
+from ofgmodel.profiles import (BUY_ALWAYS, ITEM_A, ITEM_B, ITEM_D, ITEM_FILLER, ITEM_LENGTH,
+                               ITEM_TREES, ITEM_VALUE, SELL_NEVER, item_layouts, item_profile)
+from ofgmodel.stats import early_bounds
 from ofgtb import Testbench
 from tbx_host import canary, engine_light
 from tbx_profiles import binary_search_tree, key_entry, make_profile, tiled_fields
@@ -783,6 +787,176 @@ async def test_missing_feature(dut):
             if trigger is None or trigger.valid_cycle >= late:
                 problems.append(f"{name}, seq {message.seq:#x}: trigger {trigger} not ahead of "
                                 f"the late feature's word at cycle {late}")
+    for line in problems:
+        tb.board.error(line)
+    await phases.finish()
+
+
+# ============================================================================
+# Decisive features in one receive data item and in two
+# ============================================================================
+ITEM_BYTES = 8
+
+# signs of (A, B, D) per message of a datagram
+ITEM_SIGNS = [(1, 0, 1), (-1, 0, -1), (1, 1, 0), (-1, -1, 0), (0, 1, 1), (1, -1, 0), (1, 1, 1),
+              (-1, 1, 1)]
+
+
+def item_of(message, byte):
+    """Data item that carries body byte byte; item j holds payload bytes 8j to 8j + 7."""
+    return (message.body_at + byte) // ITEM_BYTES
+
+
+def cycle_splits(trees):
+    """Every split of trees into nonempty cycles, in every order."""
+    if not trees:
+        yield []
+        return
+    for size in range(1, len(trees) + 1):
+        for first in itertools.combinations(range(len(trees)), size):
+            rest = [tree for index, tree in enumerate(trees) if index not in first]
+            for tail in cycle_splits(rest):
+                yield [[trees[index] for index in first]] + tail
+
+
+def item_outcomes(profile, message, layout, values):
+    """Every (decision, early, record score) the evaluation rules allow.
+
+    The decisive trees exit in the order of the data items of their fields,
+    and the trees of one item in one cycle or over several, in any order.
+    The trees whose leaves are all 0 move no bound and land with the first
+    beat, so none of them is the last exit.
+    """
+    ensemble = profile.ensemble
+    _name, a_last, b_last, d_last = layout
+    lasts = {ITEM_A: a_last, ITEM_B: b_last, ITEM_D: d_last}
+    by_item = {}
+    for feature, index in ITEM_TREES.items():
+        by_item.setdefault(item_of(message, lasts[feature]), []).append(ensemble.trees[index])
+    orders = [[]]
+    for item in sorted(by_item):
+        orders = [order + split for order in orders for split in cycle_splits(by_item[item])]
+
+    values = {**values, ITEM_FILLER: 0}
+    score = ensemble.score(values)
+    outcomes = set()
+    for order in orders:
+        lower = ensemble.lower_sum
+        upper = ensemble.upper_sum
+        for number, cycle in enumerate(order):
+            for tree in cycle:
+                leaf = tree.leaves[tree.exit_leaf(values)]
+                lower += leaf - tree.minimum
+                upper -= tree.maximum - leaf
+            if number == len(order) - 1:
+                outcomes.add((decide(score, profile.buy, profile.sell), 0, score))
+            elif lower >= profile.buy:
+                outcomes.add((BUY, 1, lower))
+            elif upper <= profile.sell:
+                outcomes.add((SELL, 1, upper))
+            elif lower > profile.sell and upper < profile.buy:
+                outcomes.add((NONE, 1, None))
+            else:
+                continue
+            break
+    return outcomes, score
+
+
+def item_check(tb, profile, message, layout, values, record):
+    """The model's early bit bounds and the design's trigger and log record
+    against the outcomes the rules allow."""
+    outcomes, score = item_outcomes(profile, message, layout, values)
+    decisions = {decision for decision, _early, _bound in outcomes}
+    earlies = {early for _decision, early, _bound in outcomes}
+    (decision,) = decisions
+    must, may = early_bounds(message)
+    problems = []
+
+    if (message.decision, message.score) != (decision, score):
+        problems.append(f"model decision {message.decision} score {message.score}, the rules "
+                        f"give {decision} on {score}")
+    if must != (earlies == {1}) or (1 in earlies and not may):
+        problems.append(f"model early bit (must, may) {(must, may)}, the rules allow {earlies}")
+    if must and message.early_bound not in {bound for _decision, _early, bound in outcomes}:
+        problems.append(f"model bound {message.early_bound}, the rules allow "
+                        f"{sorted(outcomes, key=str)}")
+
+    trigger = trigger_of(tb, message)
+    if decision == NONE:
+        if trigger is not None:
+            problems.append(f"trigger {trigger} for decision none")
+    elif trigger is None:
+        problems.append(f"no trigger, expected side {decision}")
+    elif (trigger.side, trigger.early, trigger.score) not in outcomes:
+        problems.append(f"trigger (side, early, score) "
+                        f"{(trigger.side, trigger.early, trigger.score)}, allowed "
+                        f"{sorted(outcomes, key=str)}")
+    if record is None:
+        problems.append("no log record")
+    elif (record.decision, record.early, record.score) not in \
+            {(decision, early, score) for early in earlies}:
+        problems.append(f"log (decision, early, score) "
+                        f"{(record.decision, record.early, record.score)}, allowed early "
+                        f"{sorted(earlies)} with {(decision, score)}")
+    return problems
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_decisive_features_by_item(dut):
+    """Three decisive trees on fields A, B and D. A and B end in one data item
+    of the payload or in two, within one XGMII word or across two, with D
+    ahead of them or behind, in frames started in lane 0 and in lane 4. A
+    decision fixed by A while B shares its item may be taken with B's exit,
+    where it is not early, and one fixed with B an item later is early and
+    carries the bound after A's item. Every trigger and log record must be
+    one that the rules allow, and the model's early bit bounds must match
+    those rules."""
+    tb = Testbench(dut, seed=2608, watchdog=500_000)
+    await tb.start()
+    phases = Phases(tb)
+    profile = item_profile()
+    await phases.serve(profile)
+
+    layouts = item_layouts()
+    planned = {}
+    for lane4 in (False, True):
+        for index, layout in enumerate(layouts):
+            bodies = []
+            for number, signs in enumerate(ITEM_SIGNS):
+                values = {feature: sign * ITEM_VALUE
+                          for feature, sign in zip((ITEM_A, ITEM_B, ITEM_D), signs)}
+                quote = Quote(KEYS[number % len(KEYS)], fill=values)
+                bodies.append(build_body(tb.rng, profile, index, ITEM_LENGTH, quote,
+                                         tb.model.feed))
+                planned[phases.seq + number] = (layout, values, 4 if lane4 else 0)
+            # the source picks lane 4 by itself after a short gap, so frames go one at a time
+            while not tb.xgmii.empty() or tb.xgmii.active:
+                await RisingEdge(tb.dut.clk)
+            await RisingEdge(tb.dut.clk)
+            tb.send(tb.datagram(phases.seq, bodies), lane4=lane4)
+            phases.seq += len(bodies)
+    await tb.drain(100)
+    await tb.check_deferred()
+    await phases.log.collect()
+
+    messages = by_seq(tb, planned)
+    logged = phases.logged()
+    problems = []
+    seen = {}
+    for seq, (layout, values, lane) in planned.items():
+        message = messages[seq]
+        timing = tb.board.frames[message.stamp & STAMP_MASK][1]
+        signs = tuple(values[feature] // ITEM_VALUE for feature in (ITEM_A, ITEM_B, ITEM_D))
+        label = f"{layout[0]}, lane {lane}, signs of (A, B, D) {signs} (seq {seq:#x})"
+        if timing.lane != lane:
+            problems.append(f"{label}: setup, frame started in lane {timing.lane}")
+        for line in item_check(tb, profile, message, layout, values, logged.get(seq)):
+            problems.append(f"{label}: {line}")
+        trigger = trigger_of(tb, message)
+        outcome = (trigger.early, trigger.score) if trigger else None
+        seen.setdefault((layout[0], lane), []).append(outcome)
+    for (name, lane), outcomes in seen.items():
+        tb.log.info("%s, lane %d: (early, score) %s", name, lane, outcomes)
     for line in problems:
         tb.board.error(line)
     await phases.finish()
