@@ -270,7 +270,10 @@ A loader reads one row per cycle, in start order, into a ring of eight rows and
 adds the message's position in the word stream to every last byte. While it
 has no other work it reads the first row of the record waiting to start, so
 the walk of a message usually begins two cycles after its type byte arrives.
-Fields that complete before then land in that first cycle.
+Fields that complete before then land in that first cycle, unless constants
+fill the first row of the landing list. The list then wraps to a second row,
+which the fast start path writes one cycle later, so those fields land one
+cycle after the constants.
 
 The walk looks at the eight list entries from its position onwards, taken from
 the two rows that hold them. An entry is ready when it is a constant or when

@@ -276,15 +276,20 @@ assembled in the given order and sign- or zero-extended to a 64-bit value x.
 A field may also carry one role: key (the low 32 bits of x), price or size (x
 itself). A field with the land bit set becomes feature ``feature_id`` through
 that feature's quantizer. Fields must appear in the template in order of their
-last byte. A field lands as soon as the receive word that carries its last
-byte has arrived, and up to eight entries of a message land per cycle, in
-template order.
+last byte. A field lands two cycles after the message framer takes the data
+item (section 4.5) that carries its last byte, but not ahead of its message's
+first landing beat or an earlier entry of the message, and not while
+back-pressure (counter 14) holds it. Up to eight entries of a message land per
+cycle, constants first and then fields in template order.
 
 A constant entry lands the 16-bit value in its entry, without a quantizer. The
 constants of a template land ahead of its fields, in the message's first
 landing beat, and a template with more than eight constants lands the rest in
-the beats that follow. A derived entry is landed from the instrument state
-(section 5). Every feature id lands at most once per message.
+the beats that follow. The first landing beat never waits for a field. It
+comes at the earliest four cycles after the framer takes the data item with
+the type byte, and when it comes that early, the fields of a template with
+constants land from the next cycle on. A derived entry is landed from the
+instrument state (section 5). Every feature id lands at most once per message.
 
 4.4 Quantizer
 -------------
@@ -563,11 +568,13 @@ A derived entry selects one of six values, computed from the slot state before
 the message's own update. An unmapped message uses a zero state and makes no
 update. Each value is quantized with its feature's quantizer.
 
-All derived entries of a message land together, once the key field has been
-extracted and, when the template uses select 3 or 4, the price field as well.
-For the latency target the source field of every derived feature of such a
-template is therefore the later of the key and the price. A message that is
-aborted before that point lands no derived feature.
+All derived entries of a message land together, three cycles after the key
+field lands or, when the template uses select 3 or 4 and the price field lands
+later, three cycles after the price field. Passes of earlier messages that
+still occupy the instrument state can delay them further. For the latency
+target the source field of every derived feature of such a template is
+therefore the later of the key and the price. A message that is aborted before
+that point lands no derived feature.
 
 .. list-table::
    :header-rows: 1
@@ -641,6 +648,16 @@ has been evaluated, and the tree then exits at that leaf. These nodes are the
 nodes of the path from the root to that leaf at which the path goes left. The
 exit leaf is always the leaf that full evaluation would reach.
 
+A tree exits at the earliest four cycles after the landing that resolves it.
+Each lane of a group compares one record per cycle, the earliest landing
+first, so a record waits while records of earlier landings are pending in its
+lane. Lane i holds records i, i + 32, i + 64 and i + 96 of the group's list
+(section 10.6), so the records of a landing that covers more than 32 records
+of a group are compared over up to four cycles. Each group exits at most one tree of each leaf memory per cycle, of the oldest
+message first and then the lowest tree first. The even and the odd trees of a
+group use one leaf memory each, so the eight trees of a shape-0 group that
+resolve together exit over four cycles.
+
 6.3 Score and decision
 ----------------------
 
@@ -689,6 +706,13 @@ trigger record carries that L (buy) or U (sell). When the cycle holds the last
 exit, the decision is on the score and not early, even when the bounds after
 some of that cycle's exits would already have fixed it.
 
+A message is decided two cycles after the exit that fixes its decision. Exits
+follow no data-item order. Because of the exit and lane rules of section 6.2,
+a tree resolved by a feature of a later data item can exit before, or in the
+same cycle as, a tree resolved by an earlier item, and a derived feature lands
+three cycles after its source field (section 5.3). The bound in an early
+trigger record follows the order in which the trees actually exit.
+
 7. Triggers
 ===========
 
@@ -732,8 +756,17 @@ these hold:
   cycle,
 * the outstanding-trigger table (64 entries) has a free entry.
 
+An entry of the table is held from the trigger's admission until the
+handshake of its confirm or cancel record, and a decision offered from the
+next cycle on can use it.
+
 At most one decision is offered per cycle, and a second decision ready in
-the same cycle is offered in a later one. A decision that is not admitted is
+the same cycle is offered in a later one. A decision whose key lookup has
+returned is offered in the cycle in which it is taken, the cycle its log
+record holds (section 8.3), and a buy or sell that waits for the lookup is
+offered in the cycle the lookup returns or, when another decision is offered
+then, later. An admitted trigger is presented from the next cycle when the
+output stage is free. A decision that is not admitted is
 suppressed and counted once, under the first failing reason of the list:
 halted, disabled or unmapped, no group token, no global token, output busy,
 table full. An unmapped or disabled instrument is such a reason, and the
@@ -823,7 +856,10 @@ known.
 --------
 
 ``eng_halt`` acts at its doorbell write. From the next cycle no decision is
-admitted. A trigger already presented on the stream completes its handshake
+admitted. That is the first cycle in which the doorbell's ``s_axil_bvalid`` is
+high, so a decision taken in the cycle before it can still be admitted, and
+one taken from that cycle on is counted as halted (section 7.2). A trigger
+already presented on the stream completes its handshake
 and then gets a cancel. A trigger waiting behind a presented confirm or cancel
 when the halt acts is presented after that record's handshake, completes its
 own handshake and then also gets a cancel. Every trigger that has left without
@@ -1183,7 +1219,11 @@ Every other cause is sticky. It is set by its event, cleared by writing 1 to
 its bit, and an event in the same cycle as the clear wins. IRQ_STATUS bit 1
 and CREDIT bit 8 are one flag, and writing 1 to either clears it. ``irq`` is
 registered. It rises in the cycle after a cause with its IRQ_MASK bit set
-appears and falls in the cycle after the last such cause is gone.
+appears and falls in the cycle after the last such cause is gone. A read of
+STATUS removes its word at the rising edge of its address handshake, also
+while ``s_axil_rready`` is low. When that leaves the FIFO empty, cause 0 is
+gone from that edge and ``irq`` falls at the next one, which is the earliest
+edge of the read's data handshake.
 
 .. list-table::
    :header-rows: 1
@@ -1880,6 +1920,9 @@ starts.
 A read error is seen when the failing vector read has ended. The vectors that
 had started by then run to their end, unless a frame start abandons them, and
 are compared and counted, and a vector still waiting in the buffer is not run.
+Once the error is seen no vector is run again, so a vector that a frame start
+has abandoned and that has not yet run again is neither compared nor counted,
+and a mismatch in it is not reported.
 After a read error on the read of vector j, CANARY_CHECKED therefore reads j -
 1 or j (0 for j = 0), and CANARY_INDEX, CANARY_EXPECTED and CANARY_SCORE read
 0. When a compared vector mismatches, the status is MISMATCH for it, whether

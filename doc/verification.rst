@@ -60,6 +60,11 @@ evaluation, triggers, registers, counters, interrupts and the log, commands
 and model banks) that the other tests do not check, with the values the
 specification gives at their limits.
 
+The cycle figures of the specification for field, constant and derived
+feature landing, tree exits, trigger offer and admission, the outstanding
+table, the STATUS read and a canary abandoned after a read error were written
+from the RTL. ``top.test_port_timing`` checks each of them at the ports.
+
 2. Invariants
 =============
 
