@@ -39,9 +39,20 @@ declare -A reduced=(
 # 4 um gaps between macros, where detailed placement could not legalize tie
 # cells and buffers. At 30% the stacks of ofg_ist_macros.tcl leave channels of
 # 23.3 um, 11.7 um for each of the two pin edges that face one.
+#
+# ofg_cmp needs 1.8 times the global-route wire of ofg_trg for the same cells.
+# At 40% the first pass of detailed routing left 19,834 violations, 9,498 of
+# them M2 end-of-line keepouts at cell pins, so its core gets a third more area.
 declare -A core_utilization=(
   [ofg_fsb]=22
   [ofg_ist]=30
+  [ofg_cmp]=30
+)
+
+# At the default density of 0.60 the cells of ofg_cmp left 17% of the core
+# empty. At 0.40 they cover all of it with 8.7 instead of 11.6 pins per um2.
+declare -A place_density=(
+  [ofg_cmp]=0.40
 )
 
 # Each register file has about 210 pins on one 33.6 um edge. A 6 um halo leaves
@@ -82,11 +93,21 @@ declare -A post_cts=(
   [ofg_fsb]="$root/syn/pnr/hold_passes.tcl"
 )
 
+# Global routing fills each layer to about 45% of its derated capacity. M2 and
+# M3 of ofg_cmp are derated to 50% and 40%, which cuts their demand per um2 by
+# 27% and 15% and moves it to M4 and M5.
+declare -A global_route_layers=(
+  [ofg_cmp]="$root/syn/pnr/ofg_cmp_fastroute.tcl"
+)
+
 flow() {
   local params=${reduced[$1]:-}
   local settings=()
   if [[ -n ${core_utilization[$1]:-} ]]; then
     settings+=("CORE_UTILIZATION=${core_utilization[$1]}")
+  fi
+  if [[ -n ${place_density[$1]:-} ]]; then
+    settings+=("PLACE_DENSITY=${place_density[$1]}")
   fi
   if [[ -n ${macro_halo[$1]:-} ]]; then
     settings+=("MACRO_PLACE_HALO=${macro_halo[$1]}")
@@ -102,6 +123,9 @@ flow() {
   fi
   if [[ -n ${post_cts[$1]:-} ]]; then
     settings+=("POST_CTS_TCL=${post_cts[$1]}")
+  fi
+  if [[ -n ${global_route_layers[$1]:-} ]]; then
+    settings+=("FASTROUTE_TCL=${global_route_layers[$1]}")
   fi
   make -f "$flow_home/Makefile" \
     DESIGN_CONFIG="$root/syn/pnr/config.mk" \

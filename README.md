@@ -193,10 +193,10 @@ one group of four lanes (`GROUPS 1 LANES 4`, 36,611 cells). ofg_ist
 are laid out at full size, which needs up to 18 GB in detailed routing.
 
 Every unit is laid out from the settings of `syn/pnr/config.mk` except
-ofg_fsb and ofg_ist, for which `syn/pnr.sh` passes the settings in the tables
-below. ofg_fsb has 5,431 pins and 56 register files with about 210 connected
-pins each, and its decision stream runs from input ports to output ports
-through logic and no register.
+ofg_fsb, ofg_ist and ofg_cmp, for which `syn/pnr.sh` passes the settings in
+the tables below. ofg_fsb has 5,431 pins and 56 register files with about 210
+connected pins each, and its decision stream runs from input ports to output
+ports through logic and no register.
 
 | Setting | ofg_fsb | Default | Reason |
 | --- | --- | --- | --- |
@@ -235,6 +235,29 @@ slack with ideal clocks was +213.0 ps after placement and +158.6 ps on
 global-route parasitics. Clock-tree synthesis and detailed routing have not
 been run.
 
+ofg_cmp at `GROUPS 1 LANES 4` has no macros, but it needs 1.8 times the
+global-route wire of ofg_trg for about the same cell area (339 mm against
+186 mm). At the default settings its cells filled 83% of the core at a
+density of 0.60, and the first pass of detailed routing left 19,834
+violations, 9,498 of them M2 end-of-line keepouts at cell pins. It is
+therefore laid out with the settings in the table below.
+
+| Setting | ofg_cmp | Default | Reason |
+| --- | --- | --- | --- |
+| `CORE_UTILIZATION` | 30 | 40 | a third more core area for the same cells |
+| `PLACE_DENSITY` | 0.40 | 0.60 | cells spread over the whole core, 8.7 instead of 11.6 pins per µm² |
+| `FASTROUTE_TCL` | `syn/pnr/ofg_cmp_fastroute.tcl` | 25% derating on M2 to M7 | M2 derated to 50% and M3 to 40%, so that global routing moves their wire to M4 and M5 |
+
+With these settings ofg_cmp was taken from the synthesized netlist of the
+9e4ce64 run, whose RTL is unchanged, through clock-tree synthesis and global
+routing only.
+Global routing had no overflow with 398 mm of wire. M2 demand per µm² of
+core fell by 27% and M3 demand by 15% against the 40% run, and M4 and M5
+carried 27% and 15% of their capacity. On global-route parasitics the worst
+setup slack was +196.0 ps (slow) and +1,042.2 ps (fast), and the worst hold
+slack +30.3 ps and +21.9 ps. Detailed routing has not been run, so router
+DRC, its memory and the final slack are not known.
+
 The table gives every unit with the size it is laid out at, the commit it was
 laid out from and the figures of `syn/pnr/summary.py`. A unit with no figures
 has not been laid out to the end from its current RTL. The RTL of ofg_rx,
@@ -247,7 +270,7 @@ head of the repository. ofg_csr changed after its layout.
 | ofg_msg | `LANDINGS 1 TYPES 2` | | | | | | | | | not laid out | `make pnr PNR_UNITS=ofg_msg` |
 | ofg_ist | full | 3ddbf77 | | | | | | | | first attempt failed in detailed placement | `make pnr PNR_UNITS=ofg_ist` |
 | ofg_fsb | full | 456b5d0 | | | | | | | | first attempt stopped in global routing | `make pnr PNR_UNITS=ofg_fsb` |
-| ofg_cmp | `GROUPS 1 LANES 4` | 9e4ce64 | | | | | | | | stopped in detailed routing (16,740 violations after the first pass) | `make pnr PNR_UNITS=ofg_cmp` |
+| ofg_cmp | `GROUPS 1 LANES 4` | 9e4ce64 | | | | | | | | stopped in detailed routing (19,834 violations after the first pass) | `make pnr PNR_UNITS=ofg_cmp` |
 | ofg_acc | full | 97868bf | 22,547 | 0 | 0 | +68.0 ps | +53.0 ps | +622.5 ps | +15.8 ps | pass | `make pnr PNR_UNITS=ofg_acc` |
 | ofg_trg | full | 9e4ce64 | 33,924 | 0 | 0 | +301.3 ps | +52.1 ps | +1,052.0 ps | +9.0 ps | pass | `make pnr PNR_UNITS=ofg_trg` |
 | ofg_log | full | 42f2b00 | 6,517 | 0 | 0 | +538.3 ps | +13.9 ps | +807.9 ps | +10.4 ps | pass | `make pnr PNR_UNITS=ofg_log` |
