@@ -1137,12 +1137,15 @@ proof reads the unit's RTL and a harness from ``dv/formal`` that drives the
 unit's inputs within the protocol of its neighbours, and the acc proof also
 reads the unit's bound checker with its immediate assertions. Every property
 proved also holds as a concurrent assertion in the unit's checker, which runs
-in the Verilator tests. The exception is ``fsb_mapped``, which compares the
-design with a mutant and has no counterpart in simulation.
+in the Verilator tests. There are two exceptions. ``fsb_mapped`` compares the
+design with a mutant, and the invariants that close the acc and csr
+inductions are stated on internal registers. Neither has a counterpart in
+simulation.
 
 The table lists the proofs, their configuration and what the engine
-establishes. pdr and k-induction proofs hold in every reachable state, and
-a bounded proof holds in as many cycles after reset as its depth.
+establishes. pdr and k-induction proofs hold in every reachable state. The
+acc and csr inductions run at depth 1, so a fault there shows as a failed
+induction step and not as a trace from reset.
 
 .. list-table::
    :header-rows: 1
@@ -1159,8 +1162,10 @@ a bounded proof holds in as many cycles after reset as its depth.
        message's exit leaves, a full-score decision and every score carry
        that sum, and the bound of an early buy or sell lies between its
        threshold and the sum. The checker's decision, score and bound
-       assertions hold as well.
-     - bitwuzla, bounded, depth 7 (two messages from allocation to decision)
+       assertions hold as well. Invariants tie the bounds, read pipeline,
+       held decisions and outputs of each context and the checker's shadow
+       to the harness shadow.
+     - bitwuzla, 1-induction, unbounded
    * - ``acc_csa``
      - Carry-save tree with 4 operands of 19 bits, the acc configuration
      - Sum plus carry equals the sum of the operands modulo 2\ :sup:`19`
@@ -1220,15 +1225,22 @@ a bounded proof holds in as many cycles after reset as its depth.
        use, and each queue count equals the accepted commands of its unit
        less those taken, so a refused doorbell queues nothing. At most one
        unit is offered a command, only from a queue that holds one, and the
-       status FIFO is never pushed while full.
-     - yices, 2-induction, unbounded
+       status FIFO is never pushed while full. Each queued command names a
+       busy descriptor slot that no other queued command names, as many slots
+       are busy as commands are queued, and an offer carries the slot at the
+       head of its unit's queue.
+     - bitwuzla, 1-induction, unbounded
    * - ``csr_order``
      - The ``csr_cmd`` configuration, with two marked commands for one unit
      - A marked command is offered only when it is the oldest in its unit's
        queue, and two marked commands are taken in doorbell order, so no
        command is lost, duplicated or reordered. The urgent count equals the
-       rollbacks and forced commits accepted for mdl and not yet taken.
-     - yices, bounded, depth 8 (seven doorbells from reset)
+       rollbacks and forced commits accepted for mdl and not yet taken. A
+       queued descriptor carries a mark exactly at the place the shadow gives
+       that mark, the urgent count equals the urgent descriptors in the mdl
+       queue, and the offer carries its slot's descriptor.
+     - bitwuzla, 1-induction, unbounded, with the ``csr_cmd`` properties
+       taken as assumptions
    * - ``fsb_mapped``
      - ``ofg_fsb_ctx`` and ``ofg_fsb_stream`` with four contexts and every
        input free, beside a copy whose mapped flag is set at allocation
@@ -1239,17 +1251,19 @@ a bounded proof holds in as many cycles after reset as its depth.
        two in no other cycle.
      - abc scorr and pdr, unbounded
 
-``make formal`` runs the eleven proofs two at a time and took 96 s on a
-machine shared with other work, of which ``acc_early`` took 53 s,
-``fsb_mapped`` 43 s, ``csr_order`` 17 s, ``csr_cmd`` 14 s and each other
-proof 10 s or less.
+``make formal`` runs the eleven proofs two at a time. Run one at a time on a
+machine shared with other work, they took 183 s, of which ``csr_cmd`` took
+94 s, ``csr_order`` 34 s, ``fsb_mapped`` 20 s, ``acc_early`` 17 s and each
+other proof 6 s or less.
 
 The acc proof replaces the leaf memories by read-only models whose contents
 the proof script ties to the harness's leaf words, which stands for a
 completed load, and replaces the carry-save tree by a plain adder, which
-``acc_csa`` proves equal at this size. The mdl proof replaces the loader, the
-canary engine and the read engine by models that finish at any time with any
-result.
+``acc_csa`` proves equal at this size. The harness holds only the free bits
+of the leaf values and thresholds and derives the leaf words and starting
+sums from them, which keeps the state small enough for the induction. The
+mdl proof replaces the loader, the canary engine and the read engine by
+models that finish at any time with any result.
 
 The rx proof runs the FIFO at a depth of four words through the ``DEPTH``
 parameter, which ``ofg_rx`` sets to the 512 words of the include file. The
@@ -1259,10 +1273,16 @@ cannot overflow while the neighbour keeps to it. ``ofg_rx`` admits a
 datagram only when the FIFO has room for all of its items, and the checker
 asserts the same bound at 512 words in every test.
 
-The csr proofs read only the ports of ``ofg_csr_cmd``, including the queue
-counts, credit count and status FIFO state that it exports for its checker.
-``csr_order`` marks two commands for one unit and follows their place in
-that unit's queue, as the FIFO proofs do.
+The csr properties are stated on the ports of ``ofg_csr_cmd``, including
+the queue counts, credit count and status FIFO state that it exports for its
+checker. ``csr_order`` marks two commands for one unit and follows their
+place in that unit's queue, as the FIFO proofs do. The invariants that make
+both proofs inductive read the busy mask, descriptor slots, offer slot and
+queue words and pointers of the unit through hierarchical references.
+``csr_cmd`` proves its properties and the slot invariants in every state for
+any doorbell tag. ``csr_order`` only narrows the doorbells, so it takes those
+as assumptions and proves the order, mark and urgency properties on top of
+them.
 
 The ``fsb_mapped`` proof builds the mutant copy from the source with
 ``sed`` and fails if the mutated line is not found. Registers without reset
@@ -1270,12 +1290,5 @@ start at zero in both copies, so the payload outputs agree before their
 first write. abc ``scorr`` merges the registers that are equal in both
 copies before pdr runs.
 
-Three parts are not proved in every state. pdr does not settle
-``acc_early`` within ten minutes, so it stays bounded. The carry-save tree at
-32 operands does not finish within 200 s. The order and urgency of
-``ofg_csr_cmd`` are bounded at depth 8 because the search grows quickly with
-depth (depth 9 took 100 s on a loaded machine) and k-induction did not
-settle, with invariants tying every queue entry to a busy descriptor slot,
-within ten minutes. Beyond that depth they are left to the checker in
-simulation, which compares every command a unit takes with the descriptors
-queued for that unit.
+One part is not proved at full size. The carry-save tree at 32 operands
+does not finish within 200 s.

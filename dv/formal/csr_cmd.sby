@@ -1,14 +1,16 @@
 [options]
 mode prove
-depth 2
+depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL -I. ofg_csr_fifo.v ofg_csr_cmd.v ofg_csr_cmd_fv.sv --top ofg_csr_cmd_fv
 prep -top ofg_csr_cmd_fv
 memory_map
+opt -fast
+wreduce
 opt -fast
 setundef -undriven -anyseq
 setundef -anyseq

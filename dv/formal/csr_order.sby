@@ -1,14 +1,16 @@
 [options]
-mode bmc
-depth 8
+mode prove
+depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL -DCSR_ORDER -I. ofg_csr_fifo.v ofg_csr_cmd.v ofg_csr_cmd_fv.sv --top ofg_csr_cmd_fv
 prep -top ofg_csr_cmd_fv
-memory -nomap
+memory_map
+opt -fast
+wreduce
 opt -fast
 setundef -undriven -anyseq
 setundef -anyseq

@@ -216,7 +216,7 @@ module ofg_csr_cmd_fv (
   end
 
   // ==========================================================================
-  // Environment and properties
+  // Environment
   // ==========================================================================
   reg init_q = 1'b1;
 
@@ -240,28 +240,157 @@ module ofg_csr_cmd_fv (
       assume (a_sent_q && !b_sent_q && op_unit[a_unit_q] && used_q < CREDITS);
     end
 `endif
+  end
 
+  // ==========================================================================
+  // Credit, dispatch and slot properties
+  // ==========================================================================
+  // csr_cmd proves these in every reachable state. The marks of csr_order
+  // only narrow the inputs, so csr_order takes them as assumptions.
+`ifdef CSR_ORDER
+`define OFG_SHARED assume
+`else
+`define OFG_SHARED assert
+`endif
+
+  localparam integer SLOTS = OFG_CMD_CREDITS;
+
+  wire [SLOTS-1:0] slot_busy = u_cmd.slot_busy_q;
+  wire [3:0] offer_slot = u_cmd.offer_slot_q;
+  wire [UNITS*SLOTS-1:0] entry_held;
+  wire [UNITS*SLOTS*4-1:0] entry_slot;
+  wire [3:0] head_slot[0:UNITS-1];
+  reg [4:0] busy_total;
+  integer s;
+
+  always @(*) begin
+    busy_total = 5'd0;
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      busy_total = busy_total + slot_busy[s];
+    end
+  end
+
+  always @(*) begin
     if (!init_q) begin
       // credits
-      f_used : assert (credit_used == used_q);
-      f_bound : assert (used_q <= CREDITS);
-      f_credit_sum : assert (held == {3'd0, used_q});
-      f_refused : assert (refused == (credited && used_q >= CREDITS));
-      f_status_room : assert (!status_push || !status_full);
-      f_status_count : assert (status_count <= CREDITS);
+      f_used : `OFG_SHARED (credit_used == used_q);
+      f_bound : `OFG_SHARED (used_q <= CREDITS);
+      f_credit_sum : `OFG_SHARED (held == {3'd0, used_q});
+      f_refused : `OFG_SHARED (refused == (credited && used_q >= CREDITS));
+      f_status_room : `OFG_SHARED (!status_push || !status_full);
+      f_status_count : `OFG_SHARED (status_count <= CREDITS);
       for (u = 0; u < UNITS; u = u + 1) begin
-        assert (owed_q[u] <= CREDITS);
-        assert (queue_count[u*5+:5] == queued_q[u]);
+        `OFG_SHARED (owed_q[u] <= CREDITS);
+        `OFG_SHARED (queue_count[u*5+:5] == queued_q[u]);
       end
 
       // dispatch
-      f_one_offer : assert ((cmd_valid & (cmd_valid - 3'd1)) == 3'd0);
+      f_one_offer : `OFG_SHARED ((cmd_valid & (cmd_valid - 3'd1)) == 3'd0);
       for (u = 0; u < UNITS; u = u + 1) begin
-        if (cmd_valid[u]) assert (queued_q[u] != 5'd0);
+        if (cmd_valid[u]) `OFG_SHARED (queued_q[u] != 5'd0 && offer_slot == head_slot[u]);
       end
 
+      // as many busy slots as queued commands
+      f_busy_total : `OFG_SHARED (busy_total == queued_q[MDL] + queued_q[IST] + queued_q[TRG]);
+    end
+  end
+
+  // Each queued entry names a busy slot of its own.
+  genvar gu;
+  genvar gj;
+  genvar gs;
+  generate
+    for (gu = 0; gu < UNITS; gu = gu + 1) begin : g_unit
+      wire [4:0] rd_ptr = u_cmd.g_queue[gu].u_queue.rd_ptr_q;
+
+      assign head_slot[gu] = u_cmd.g_queue[gu].u_queue.mem_q[rd_ptr[3:0]];
+
+      for (gj = 0; gj < SLOTS; gj = gj + 1) begin : g_entry
+        wire [3:0] slot = u_cmd.g_queue[gu].u_queue.mem_q[gj];
+        wire [3:0] place = gj[3:0] - rd_ptr[3:0];
+
+        assign entry_held[gu*SLOTS+gj] = {1'b0, place} < queued_q[gu];
+        assign entry_slot[(gu*SLOTS+gj)*4+:4] = slot;
+
+        always @(*) begin
+          if (!init_q && entry_held[gu*SLOTS+gj]) f_slot_busy : `OFG_SHARED (slot_busy[slot]);
+        end
+      end
+    end
+
+    for (gs = 0; gs < UNITS * SLOTS; gs = gs + 1) begin : g_distinct
+      wire [UNITS*SLOTS-1:0] same;
+
+      for (gj = 0; gj < UNITS * SLOTS; gj = gj + 1) begin : g_other
+        if (gj > gs) begin : g_later
+          assign same[gj] = entry_held[gj] && entry_slot[gj*4+:4] == entry_slot[gs*4+:4];
+        end else begin : g_earlier
+          assign same[gj] = 1'b0;
+        end
+      end
+
+      always @(*) begin
+        if (!init_q && entry_held[gs]) f_slot_once : `OFG_SHARED (same == 0);
+      end
+    end
+  endgenerate
+
 `ifdef CSR_ORDER
-      // order and urgency, bounded
+  // ==========================================================================
+  // Order and urgency
+  // ==========================================================================
+  // A queued entry's descriptor carries a mark exactly at the place the
+  // shadow gives that mark, and the urgent count equals the urgent
+  // descriptors in the mdl queue. The offer carries its slot's descriptor.
+  // With these the order and urgency properties are 1-inductive.
+  wire [255:0] offer_pool = u_cmd.pool_q[offer_slot];
+  wire [SLOTS-1:0] urgent_entry;
+  reg [4:0] urgent_total;
+
+  generate
+    for (gu = 0; gu < UNITS; gu = gu + 1) begin : g_mark_unit
+      for (gj = 0; gj < SLOTS; gj = gj + 1) begin : g_mark_entry
+        wire held = entry_held[gu*SLOTS+gj];
+        wire [255:0] desc = u_cmd.pool_q[entry_slot[(gu*SLOTS+gj)*4+:4]];
+        wire [1:0] tag = desc[OFG_CMD_TAG_LSB+:2];
+        wire [4:0] place = {1'b0, g_unit[gu].g_entry[gj].place};
+
+        if (gu == MDL) begin : g_mdl
+          assign urgent_entry[gj] = held && urgent_of(desc);
+        end
+
+        always @(*) begin
+          if (!init_q && held) begin
+            f_mark_a : assert ((tag == MARK_A) == (a_queued_q && a_unit_q == gu && place == a_ahead_q));
+            f_mark_b : assert ((tag == MARK_B) == (b_queued_q && a_unit_q == gu && place == b_ahead_q));
+          end
+        end
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    urgent_total = 5'd0;
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      urgent_total = urgent_total + urgent_entry[s];
+    end
+  end
+
+  always @(*) begin
+    if (!init_q) begin
+      // shadow
+      f_mark_unit : assert (a_unit_q < UNITS);
+      f_marks_sent :
+      assert ((!a_queued_q || a_sent_q) && (!b_sent_q || a_sent_q) && (!b_queued_q || b_sent_q));
+      f_urgent_total : assert (urgent_count == urgent_total);
+      if (cmd_valid != 3'd0) begin
+        f_offer_desc :
+        assert (cmd_desc[OFG_CMD_OP_LSB+:8] == offer_pool[OFG_CMD_OP_LSB+:8] &&
+                desc_tag == offer_pool[OFG_CMD_TAG_LSB+:2] &&
+                cmd_desc[OFG_CMD_FORCE_BIT] == offer_pool[OFG_CMD_FORCE_BIT]);
+      end
+
+      // order and urgency
       if (cmd_valid != 3'd0) begin
         f_a_in_place :
         assert ((desc_tag == MARK_A) == (a_queued_q && cmd_valid[a_unit_q] && a_ahead_q == 0));
@@ -273,8 +402,10 @@ module ofg_csr_cmd_fv (
       f_order : assert (!(a_queued_q && b_queued_q) || a_ahead_q < b_ahead_q);
       f_urgent : assert (urgent_count == urgent_q);
       f_urgent_queued : assert (urgent_q <= queued_q[MDL]);
-`endif
     end
   end
+`endif
+
+`undef OFG_SHARED
 
 endmodule

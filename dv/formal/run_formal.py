@@ -18,7 +18,7 @@ HERE = Path(__file__).resolve().parent
 
 # job name (<name>.sby) and what its engine establishes
 PROOFS = [
-    ("acc_early", "bounded, depth 7"),
+    ("acc_early", "unbounded, 1-induction"),
     ("acc_csa", "combinational, complete"),
     ("trg_bucket", "unbounded, 3-induction"),
     ("fsb_ctx", "unbounded, pdr"),
@@ -26,8 +26,8 @@ PROOFS = [
     ("log_fifo", "unbounded, pdr"),
     ("csr_fifo", "unbounded, pdr"),
     ("rx_fifo", "unbounded, pdr"),
-    ("csr_cmd", "unbounded, 2-induction"),
-    ("csr_order", "bounded, depth 8"),
+    ("csr_cmd", "unbounded, 1-induction"),
+    ("csr_order", "unbounded, 1-induction"),
     ("fsb_mapped", "unbounded, scorr and pdr"),
 ]
 

@@ -477,9 +477,6 @@ Failing tests stay in the suite and are listed with their reasons in
   Model commands queued behind it wait until traffic stops or an urgent
   rollback or forced commit stops the canary, which the canary-stop tests of
   `make test` check under traffic.
-- The early-decision proof of acc is bounded at depth 7, and the command order
-  and urgent count of ofg_csr_cmd are proved to depth 8 only
-  (microarchitecture, section Formal proofs).
 - Besides the unit testbenches of cmp, acc and ist, a small trigger unit suite
   covers the output stage rule on its own.
 - `make test` runs every top-level test with Verilator seed 61220. With seed
