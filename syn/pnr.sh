@@ -75,8 +75,12 @@ declare -A macro_placement=(
 # 67 um gave leaf wires of up to 170 ps at the fast corner and macro clocks
 # up to 180 ps after the flops that drive their address pins. One macro per
 # cluster keeps each leaf wire to a few microns.
+#
+# ofg_msg has ten of the same register files, which the macro placer packs in
+# rows 4 um apart, so it gets the same clusters.
 declare -A cts_args=(
   [ofg_fsb]="-sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 -macro_clustering_max_diameter 10"
+  [ofg_msg]="-sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 -macro_clustering_max_diameter 10"
 )
 
 # The ofg_fsb ports from acc_fsb_dec_* and ist_fsb_done_* to fsb_trg_* pass
@@ -89,8 +93,12 @@ declare -A io_constraints=(
 # ofg_fsb wires 96 input bits straight to output ports, which ends each hold
 # repair call early (see the script), so the repair is called again after
 # clock-tree synthesis
+#
+# ofg_msg wires mdl_msg_bank and mdl_msg_epoch, 17 bits, straight to its
+# msg_fsb_alloc_* outputs, which ends its hold repair calls in the same way.
 declare -A post_cts=(
   [ofg_fsb]="$root/syn/pnr/hold_passes.tcl"
+  [ofg_msg]="$root/syn/pnr/hold_passes.tcl"
 )
 
 # Global routing fills each layer to about 45% of its derated capacity. M2 and

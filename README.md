@@ -187,14 +187,15 @@ in the table below used a 5 ps margin.
 Units up to 40,000 cells are laid out at full size. ofg_msg and ofg_cmp are
 laid out at reduced sizes, which `syn/pnr.sh` sets unless `OFG_PARAMS` is
 given: ofg_msg with one landing per cycle and two message types
-(`LANDINGS 1 TYPES 2`, 45,676 cells in the flow's synthesis) and ofg_cmp with
+(`LANDINGS 1 TYPES 2`, 47,333 cells in the flow's synthesis) and ofg_cmp with
 one group of four lanes (`GROUPS 1 LANES 4`, 36,611 cells). ofg_ist
-(60,270 cells in `make synth`) and ofg_mdl (47,194) have no reduced size and
-are laid out at full size, which needs up to 18 GB in detailed routing.
+(60,270 cells in `make synth`) and ofg_mdl (47,194, and 48,184 in the flow's
+synthesis) have no reduced size and are laid out at full size, which needs up
+to 18 GB in detailed routing.
 
 Every unit is laid out from the settings of `syn/pnr/config.mk` except
-ofg_fsb, ofg_ist and ofg_cmp, for which `syn/pnr.sh` passes the settings in
-the tables below. ofg_fsb has 5,431 pins and 56 register files with about 210
+ofg_fsb, ofg_ist, ofg_cmp and ofg_msg, for which `syn/pnr.sh` passes the
+settings in the tables below. ofg_fsb has 5,431 pins and 56 register files with about 210
 connected pins each, and its decision stream runs from input ports to output
 ports through logic and no register.
 
@@ -257,6 +258,55 @@ carried 27% and 15% of their capacity. On global-route parasitics the worst
 setup slack was +196.0 ps (slow) and +1,042.2 ps (fast), and the worst hold
 slack +30.3 ps and +21.9 ps. Detailed routing has not been run, so router
 DRC, its memory and the final slack are not known.
+
+ofg_msg at its reduced size has ten register files (2,809 µm²), 5,946 µm² of
+cells and 750 pins after the flow's synthesis. Its outputs `msg_fsb_alloc_bank`
+and `msg_fsb_alloc_epoch` are wired straight from `mdl_msg_bank` and
+`mdl_msg_epoch`, as 96 bits of ofg_fsb are. It keeps the default floorplan and
+macro placement and takes the two ofg_fsb settings in the table below.
+
+| Setting | ofg_msg | Default | Reason |
+| --- | --- | --- | --- |
+| `CTS_ARGS` | clusters of one macro (2 clock pins within 10 µm) | clusters of 4 clock pins within 67 µm | short clock leaf wires to the 25 fF macro clock pins |
+| `POST_CTS_TCL` | `syn/pnr/hold_passes.tcl` | none | hold repair is called again while it still adds buffers |
+
+On commit b4472b2 with the default floorplan, ofg_msg was taken through
+detailed placement only, and the placed design was globally routed without a
+clock tree. The macro placer took 310 s. It stood the eight macros of the two
+list banks in three groups at the left edge, five of them with their pin edge
+4 µm from the back of the next macro, and the two quantizer macros at the
+right edge. Detailed placement left no cell unplaced, with a largest move of
+35.1 µm, the densest 6 µm by 12 µm bin was 58% full, and the pins took 12% of
+the 6,252 edge slots (546 on the right edge). Global routing cleared its overflow in the
+first extra iteration and ended with none, at 29.6% use of M2 and 27.2% of M3.
+With ideal clocks the worst setup slack was +128.2 ps after placement and
++13.6 ps on global-route parasitics, on the paths from `u_tables.pw_data_q` to
+`u_tables.extent_q`, where the four template entries of a beat are compared one
+after another. At the fast corner the wired outputs held +10.2 ps of hold and
+the register-file write data +8.1 ps, both under the 20 ps margin.
+
+A second run with the ofg_fsb halo of 6 µm by 4 µm placed the macros in 105 s,
+along the top and side edges with 12 µm pin channels, and moved no cell more
+than 6.2 µm. Global routing again ended without overflow, but the extent paths
+fell to −49.0 ps on global-route parasitics before repair, so the default halo
+is kept. Clock-tree synthesis and detailed routing have not been run for
+either floorplan.
+
+ofg_mdl has no macro and needs no setting of its own. On commit b4472b2 it was
+taken through detailed placement and global routing in the same way. Its 1,407
+pins took 25% of the 5,544 edge slots, the densest bin was 69% full, and global
+routing had no overflow without extra iterations, at 36.5% use of M2 and 32.6%
+of M3. With ideal clocks the worst setup slack was +331.9 ps after placement
+and +306.2 ps on global-route parasitics, on the path from `msg_mdl_seq`
+through logic to `mdl_msg_epoch`. After placement every path from an input to
+an output held at least +95.0 ps of hold at the fast corner.
+
+The global-route wirelength was 332,972 µm for ofg_msg and 366,614 µm for
+ofg_mdl, against 186,005 µm for ofg_trg, which took 51 minutes and 11.6 GB,
+and 339,381 µm for ofg_cmp, which reached 13.8 GB in detailed routing. A full
+run of either unit is therefore expected to take about two hours on six cores
+and 14 to 17 GB in detailed routing, so both fit the machine when no other
+large job runs beside them.
 
 The table gives every unit with the size it is laid out at, the commit it was
 laid out from and the figures of `syn/pnr/summary.py`. A unit with no figures
