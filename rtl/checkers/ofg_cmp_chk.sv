@@ -42,6 +42,21 @@ module ofg_cmp_chk #(
   localparam int WAIT_LIMIT = 8 * CTX * TREES;
 
   // ==========================================================================
+  // First reset
+  // ==========================================================================
+  // Assertions wait for the first reset, because the simulator may start
+  // with random register contents and with rst_n high until the first
+  // edge. A reset held low from time zero has no falling edge, so a clock
+  // edge in reset also counts.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(negedge rst_n or posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  wire off = !rst_n || !reset_seen;
+
+  // ==========================================================================
   // Shadow state
   // ==========================================================================
   logic [CTX-1:0] allocated_q;
@@ -128,10 +143,10 @@ module ofg_cmp_chk #(
   assign alloc_busy = fsb_ctx_alloc_valid && cmp_fsb_busy[fsb_ctx_alloc_ctx];
 
   a_push_promised :
-  assert property (@(posedge clk) disable iff (!rst_n) !push_unpromised);
+  assert property (@(posedge clk) disable iff (off) !push_unpromised);
 
   a_alloc_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !alloc_busy);
+  assert property (@(posedge clk) disable iff (off) !alloc_busy);
 
   // ==========================================================================
   // Exit slots
@@ -142,22 +157,22 @@ module ofg_cmp_chk #(
       cmp_acc_slot_ctx[0+:CTX_W] == cmp_acc_slot_ctx[CTX_W+:CTX_W]);
 
   a_slot_order :
-  assert property (@(posedge clk) disable iff (!rst_n) !slot_bad);
+  assert property (@(posedge clk) disable iff (off) !slot_bad);
 
   a_exit_has_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) !orphan);
+  assert property (@(posedge clk) disable iff (off) !orphan);
 
   a_exit_after_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n) !before_alloc);
+  assert property (@(posedge clk) disable iff (off) !before_alloc);
 
   a_one_exit_per_tree :
-  assert property (@(posedge clk) disable iff (!rst_n) !duplicate);
+  assert property (@(posedge clk) disable iff (off) !duplicate);
 
   // ==========================================================================
   // Busy
   // ==========================================================================
   a_busy_exit :
-  assert property (@(posedge clk) disable iff (!rst_n) !idle_exit);
+  assert property (@(posedge clk) disable iff (off) !idle_exit);
 
   logic [CTX-1:0] update_busy_q;
 
@@ -167,10 +182,10 @@ module ofg_cmp_chk #(
   end
 
   a_busy_update :
-  assert property (@(posedge clk) disable iff (!rst_n) (update_busy & ~cmp_fsb_busy) == '0);
+  assert property (@(posedge clk) disable iff (off) (update_busy & ~cmp_fsb_busy) == '0);
 
   a_busy_resolve :
-  assert property (@(posedge clk) disable iff (!rst_n) (update_busy_q & ~cmp_fsb_busy) == '0);
+  assert property (@(posedge clk) disable iff (off) (update_busy_q & ~cmp_fsb_busy) == '0);
 
   // ==========================================================================
   // Progress
@@ -187,7 +202,7 @@ module ofg_cmp_chk #(
   end
 
   a_evaluated_resolves :
-  assert property (@(posedge clk) disable iff (!rst_n) stuck == '0);
+  assert property (@(posedge clk) disable iff (off) stuck == '0);
 
   // ==========================================================================
   // Profile writes
@@ -228,11 +243,11 @@ module ofg_cmp_chk #(
   assign pw_ready_fell = pw_ready_q && !cmp_pw_ready;
 
   a_pw_write_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !pw_write_bad);
+  assert property (@(posedge clk) disable iff (off) !pw_write_bad);
 
   // ready never falls, whatever the bus carries
   a_pw_ready_steady :
-  assert property (@(posedge clk) disable iff (!rst_n) !pw_ready_fell);
+  assert property (@(posedge clk) disable iff (off) !pw_ready_fell);
 
   // ==========================================================================
   // Immediate twins for the formal tools
@@ -324,6 +339,21 @@ module ofg_cmp_lanes_chk #(
   localparam int AGE_LIMIT = 64 * CTX;
 
   // ==========================================================================
+  // First reset
+  // ==========================================================================
+  // Assertions wait for the first reset, because the simulator may start
+  // with random register contents and with rst_n high until the first
+  // edge. A reset held low from time zero has no falling edge, so a clock
+  // edge in reset also counts.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(negedge rst_n or posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  wire off = !rst_n || !reset_seen;
+
+  // ==========================================================================
   // One pick per lane
   // ==========================================================================
   logic [LANES-1:0] lane_picks_ok;
@@ -344,10 +374,10 @@ module ofg_cmp_lanes_chk #(
   end
 
   a_one_eval_per_lane :
-  assert property (@(posedge clk) disable iff (!rst_n) &lane_picks_ok);
+  assert property (@(posedge clk) disable iff (off) &lane_picks_ok);
 
   a_pick_reported :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_picked == pick_valid);
+  assert property (@(posedge clk) disable iff (off) lane_picked == pick_valid);
 
   // ==========================================================================
   // Picks take pending records of open contexts
@@ -366,10 +396,10 @@ module ofg_cmp_lanes_chk #(
   end
 
   a_pick_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) (clear_entry & ~pend_q) == '0);
+  assert property (@(posedge clk) disable iff (off) (clear_entry & ~pend_q) == '0);
 
   a_pick_landing :
-  assert property (@(posedge clk) disable iff (!rst_n) (clear_beat & ~live_cover) == '0);
+  assert property (@(posedge clk) disable iff (off) (clear_beat & ~live_cover) == '0);
 
   logic [DEPTH-1:0] shut_pick;
   logic [DEPTH-1:0] early_leave;
@@ -400,16 +430,16 @@ module ofg_cmp_lanes_chk #(
   end
 
   a_pick_open :
-  assert property (@(posedge clk) disable iff (!rst_n) shut_pick == '0);
+  assert property (@(posedge clk) disable iff (off) shut_pick == '0);
 
   a_leave_done :
-  assert property (@(posedge clk) disable iff (!rst_n) early_leave == '0);
+  assert property (@(posedge clk) disable iff (off) early_leave == '0);
 
   a_pend_live :
-  assert property (@(posedge clk) disable iff (!rst_n) dead_pend == '0);
+  assert property (@(posedge clk) disable iff (off) dead_pend == '0);
 
   a_entry_drains :
-  assert property (@(posedge clk) disable iff (!rst_n) old_entry == '0);
+  assert property (@(posedge clk) disable iff (off) old_entry == '0);
 
   // ==========================================================================
   // No overflow, no record lost
@@ -419,10 +449,10 @@ module ofg_cmp_lanes_chk #(
   assign span = tail_q - head_q;
 
   a_span :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(span) <= DEPTH);
+  assert property (@(posedge clk) disable iff (off) int'(span) <= DEPTH);
 
   a_write_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (written & live_q) == '0);
+  assert property (@(posedge clk) disable iff (off) (written & live_q) == '0);
 
   int pending_count;
   int landing_count;
@@ -455,7 +485,7 @@ module ofg_cmp_lanes_chk #(
   assign lost = armed_q && pending_count != expect_q;
 
   a_records_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) !lost);
+  assert property (@(posedge clk) disable iff (off) !lost);
 
   // ==========================================================================
   // Immediate twins for the formal tools

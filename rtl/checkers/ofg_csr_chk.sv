@@ -57,6 +57,21 @@ module ofg_csr_chk (
 );
 
   // ==========================================================================
+  // First reset
+  // ==========================================================================
+  // Assertions wait for the first reset, because the simulator may start
+  // with random register contents and with rst_n high until the first
+  // edge. A reset held low from time zero has no falling edge, so a clock
+  // edge in reset also counts.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(negedge rst_n or posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  wire off = !rst_n || !reset_seen;
+
+  // ==========================================================================
   // AXI4-Lite
   // ==========================================================================
   // Outputs in reset are checked from the second clock edge in reset. A
@@ -78,13 +93,13 @@ module ofg_csr_chk (
   /* verilator lint_on SYNCASYNCNET */
 
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ));
 
   a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
@@ -92,32 +107,32 @@ module ofg_csr_chk (
   ));
 
   a_slverr_data :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       s_axil_rvalid && s_axil_rresp != 2'b00 |-> s_axil_rdata == 32'd0);
 
   a_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_arready);
+  assert property (@(posedge clk) disable iff (off) s_axil_rvalid |-> !s_axil_arready);
 
   // ==========================================================================
   // Command dispatch
   // ==========================================================================
   // An offer that is not taken may be withdrawn, so only the handshake counts.
   a_mdl_offer :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_mdl_cmd_valid |-> queue_count[4:0] != 5'd0);
+  assert property (@(posedge clk) disable iff (off) csr_mdl_cmd_valid |-> queue_count[4:0] != 5'd0);
 
   a_ist_offer :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_ist_cmd_valid |-> queue_count[9:5] != 5'd0);
+  assert property (@(posedge clk) disable iff (off) csr_ist_cmd_valid |-> queue_count[9:5] != 5'd0);
 
   a_trg_offer :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_trg_cmd_valid |-> queue_count[14:10] != 5'd0);
+  assert property (@(posedge clk) disable iff (off) csr_trg_cmd_valid |-> queue_count[14:10] != 5'd0);
 
   a_one_dispatch :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (off) $onehot0(
       {csr_mdl_cmd_valid, csr_ist_cmd_valid, csr_trg_cmd_valid}
   ));
 
   a_one_status :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (off) $onehot0(
       {
         csr_mdl_sts_ready && mdl_csr_sts_valid,
         csr_ist_sts_ready && ist_csr_sts_valid,
@@ -153,19 +168,19 @@ module ofg_csr_chk (
   end
 
   a_credit_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_used <= 5'd16);
+  assert property (@(posedge clk) disable iff (off) credit_used <= 5'd16);
 
   a_credit_sum :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       int'(credit_used) == queued + running_mdl + running_ist + running_trg
                            + int'(own_pending) + int'(status_count));
 
   a_status_without_command :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       running_mdl >= 0 && running_ist >= 0 && running_trg >= 0);
 
   a_status_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n) status_push |-> !status_full);
+  assert property (@(posedge clk) disable iff (off) status_push |-> !status_full);
 
   // ==========================================================================
   // Urgent commands
@@ -189,14 +204,14 @@ module ofg_csr_chk (
   end
 
   a_urgent_count :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(urgent_count) == urgent_queued);
+  assert property (@(posedge clk) disable iff (off) int'(urgent_count) == urgent_queued);
 
   a_urgent_in_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(urgent_count) <= int'(queue_count[4:0]));
+  assert property (@(posedge clk) disable iff (off) int'(urgent_count) <= int'(queue_count[4:0]));
 
   // the flag lags a rise of the count by one cycle and follows a fall at once
   a_urgent_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 csr_mdl_urgent == ($past(
+  assert property (@(posedge clk) disable iff (off) ##1 csr_mdl_urgent == ($past(
       urgent_queued
   ) - int'($past(
       urgent_out
@@ -204,12 +219,12 @@ module ofg_csr_chk (
 
   // the stop cycle is the cycle after BVALID of the doorbell write rises
   a_urgent_stop_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) urgent_in |=> s_axil_bvalid && !$past(
+  assert property (@(posedge clk) disable iff (off) urgent_in |=> s_axil_bvalid && !$past(
       s_axil_bvalid
   ) ##1 csr_mdl_urgent);
 
   a_urgent_low_at_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       csr_mdl_cmd_valid && mdl_csr_cmd_ready && urgent_count == 5'd0 |-> !csr_mdl_urgent);
 
   // ==========================================================================
@@ -248,7 +263,7 @@ module ofg_csr_chk (
         unit_queue[u].delete();
         unit_queued[u] <= 0;
       end
-    end else begin
+    end else if (reset_seen) begin
       for (int u = 0; u < 3; u++) begin
         if (unit_take[u]) begin
           a_unit_order : assert (unit_queue[u].size() != 0 && unit_queue[u][0] == csr_cmd_desc);
@@ -261,52 +276,52 @@ module ofg_csr_chk (
   end
 
   a_refused_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       cmd_refused |-> staged_credited && credit_used >= 5'd16);
 
   a_mdl_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(queue_count[4:0]) == unit_queued[0]);
+  assert property (@(posedge clk) disable iff (off) int'(queue_count[4:0]) == unit_queued[0]);
 
   a_ist_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(queue_count[9:5]) == unit_queued[1]);
+  assert property (@(posedge clk) disable iff (off) int'(queue_count[9:5]) == unit_queued[1]);
 
   a_trg_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(queue_count[14:10]) == unit_queued[2]);
+  assert property (@(posedge clk) disable iff (off) int'(queue_count[14:10]) == unit_queued[2]);
 
   // ==========================================================================
   // Interrupts and log registers
   // ==========================================================================
   a_irq_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 irq == $past(
+  assert property (@(posedge clk) disable iff (off) ##1 irq == $past(
       |(irq_status & irq_mask_q)
   ));
 
   // sticky causes fall only through a write of one
   a_cause_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 ($past(
+  assert property (@(posedge clk) disable iff (off) ##1 ($past(
       irq_status[6:2]
   ) & ~irq_status[6:2]) != 5'd0 |-> $past(
       wr_fire
   ));
 
   a_ring_still :
-  assert property (@(posedge clk) disable iff (!rst_n) log_enable_q || log_csr_busy |=> $stable(
+  assert property (@(posedge clk) disable iff (off) log_enable_q || log_csr_busy |=> $stable(
       csr_log_base
   ) && $stable(
       csr_log_size
   ));
 
   a_size_write_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_log_size_write |-> !log_enable_q);
+  assert property (@(posedge clk) disable iff (off) csr_log_size_write |-> !log_enable_q);
 
   a_error_disables :
-  assert property (@(posedge clk) disable iff (!rst_n) log_csr_event[2] |=> !log_enable_q);
+  assert property (@(posedge clk) disable iff (off) log_csr_event[2] |=> !log_enable_q);
 
   c_csr_log_rd_index_refused :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_fire && wr_rd_index_bad);
+  cover property (@(posedge clk) disable iff (off) wr_fire && wr_rd_index_bad);
 
   c_csr_log_size_empties_ring :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (off)
       wr_log_size && log_csr_wr_index != log_rd_index_q);
 
 endmodule

@@ -81,6 +81,21 @@ module ofg_ist_chk (
 );
 
   // ==========================================================================
+  // First reset
+  // ==========================================================================
+  // Assertions wait for the first reset, because the simulator may start
+  // with random register contents and with rst_n high until the first
+  // edge. A reset held low from time zero has no falling edge, so a clock
+  // edge in reset also counts.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(negedge rst_n or posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  wire out_of_reset = rst_n && reset_seen;
+
+  // ==========================================================================
   // Message bookkeeping
   // ==========================================================================
   logic [7:0] started_q;
@@ -89,7 +104,7 @@ module ofg_ist_chk (
   logic       running_q;
 
   // assertions start in the cycle after reset ends
-  wire        off = !rst_n || !running_q;
+  wire        off = !out_of_reset || !running_q;
 
   wire        start_take = msg_ist_start_valid && ist_msg_ready;
   wire        sts_take = ist_csr_sts_valid && csr_ist_sts_ready;
@@ -300,7 +315,7 @@ module ofg_ist_chk (
   // pass may be in the pipeline while it runs. Checked from the first cycle
   // out of reset.
   a_walk_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!out_of_reset)
       walking_q |-> !(s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q));
 
   // A pass reading a slot must never meet a write of that slot one stage

@@ -41,6 +41,21 @@ module ofg_log_chk (
   wire b_fire = m_axi_bvalid && m_axi_bready;
 
   // ==========================================================================
+  // First reset
+  // ==========================================================================
+  // Assertions wait for the first reset, because the simulator may start
+  // with random register contents and with rst_n high until the first
+  // edge. A reset held low from time zero has no falling edge, so a clock
+  // edge in reset also counts.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(negedge rst_n or posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  wire off = !rst_n || !reset_seen;
+
+  // ==========================================================================
   // Reset
   // ==========================================================================
   // Outputs in reset are checked from the second clock edge in reset. A
@@ -62,22 +77,22 @@ module ofg_log_chk (
   // Admission and FIFO
   // ==========================================================================
   a_one_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) offered |-> $onehot(
+  assert property (@(posedge clk) disable iff (off) offered |-> $onehot(
       {accept, drop_ring, drop_fifo}
   ));
 
   a_no_outcome_unoffered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       !offered |-> !accept && !drop_ring && !drop_fifo);
 
   a_fifo_push :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !fifo_full);
+  assert property (@(posedge clk) disable iff (off) accept |-> !fifo_full);
 
   a_fifo_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> fifo_head_valid);
+  assert property (@(posedge clk) disable iff (off) fifo_pop |-> fifo_head_valid);
 
   a_fifo_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(fifo_count) <= FIFO_DEPTH);
+  assert property (@(posedge clk) disable iff (off) int'(fifo_count) <= FIFO_DEPTH);
 
   // The count is exactly the records taken since the last flush less those
   // popped, and a stored record reaches the head within two cycles.
@@ -98,19 +113,19 @@ module ofg_log_chk (
   end
 
   a_fifo_count :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(fifo_count) == fifo_stored);
+  assert property (@(posedge clk) disable iff (off) int'(fifo_count) == fifo_stored);
 
   a_fifo_head_soon :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_waiting < 3);
+  assert property (@(posedge clk) disable iff (off) fifo_waiting < 3);
 
   a_pending_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_q <= fifo_count);
+  assert property (@(posedge clk) disable iff (off) pending_q <= fifo_count);
 
   // ==========================================================================
   // Write address
   // ==========================================================================
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
       m_axi_awaddr
   ) && $stable(
@@ -118,7 +133,7 @@ module ofg_log_chk (
   ));
 
   a_aw_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       m_axi_awvalid |-> m_axi_awaddr[3:0] == 4'd0 && m_axi_awlen < 8'd16
                         && ({1'b0, m_axi_awaddr[11:4]} + {1'b0, m_axi_awlen}) < 9'd256);
 
@@ -127,17 +142,17 @@ module ofg_log_chk (
   wire [64:0] burst_end = {1'b0, m_axi_awaddr} + {53'd0, m_axi_awlen, 4'd0} + 65'd16;
 
   a_aw_in_ring :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       m_axi_awvalid |-> m_axi_awaddr >= {csr_log_base[63:4], 4'd0} && burst_end <= ring_end);
 
   a_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(outstanding_q) <= OUTSTANDING);
+  assert property (@(posedge clk) disable iff (off) int'(outstanding_q) <= OUTSTANDING);
 
   // ==========================================================================
   // Write data and responses
   // ==========================================================================
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
       m_axi_wdata
   ) && $stable(
@@ -177,21 +192,21 @@ module ofg_log_chk (
   end
 
   a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> burst_len.size() > 0);
+  assert property (@(posedge clk) disable iff (off) m_axi_wvalid |-> burst_len.size() > 0);
 
   a_wlast :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       m_axi_wvalid && burst_len.size() > 0 |-> m_axi_wlast == (beat == burst_len[0]));
 
   a_b_booked :
-  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> !book_empty);
+  assert property (@(posedge clk) disable iff (off) b_fire |-> !book_empty);
 
   a_b_after_w :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       b_fire |-> answered < issued - burst_len.size());
 
   a_issue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) issued - answered <= OUTSTANDING);
+  assert property (@(posedge clk) disable iff (off) issued - answered <= OUTSTANDING);
 
   // ==========================================================================
   // Record order
@@ -218,11 +233,11 @@ module ofg_log_chk (
   end
 
   a_record_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       w_fire |-> taken.size() > 0 && m_axi_wdata == taken[0]);
 
   a_flush_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_flush |-> !m_axi_wvalid && !m_axi_awvalid);
+  assert property (@(posedge clk) disable iff (off) fifo_flush |-> !m_axi_wvalid && !m_axi_awvalid);
 
 endmodule
 

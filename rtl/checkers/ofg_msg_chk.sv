@@ -54,6 +54,21 @@ module ofg_msg_chk (
   wire ann_fire = msg_fsb_ann_valid && fsb_msg_ann_ready;
 
   // ==========================================================================
+  // First reset
+  // ==========================================================================
+  // Assertions wait for the first reset, because the simulator may start
+  // with random register contents and with rst_n high until the first
+  // edge. A reset held low from time zero has no falling edge, so a clock
+  // edge in reset also counts.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(negedge rst_n or posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  wire off = !rst_n || !reset_seen;
+
+  // ==========================================================================
   // Handshakes
   // ==========================================================================
   // Outputs in reset are checked from the second clock edge in reset. A
@@ -69,18 +84,18 @@ module ofg_msg_chk (
   assert property (@(posedge clk) reset_held && !rst_n |-> !msg_rx_ready);
 
   a_start_is_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n) msg_mdl_start == alloc_fire);
+  assert property (@(posedge clk) disable iff (off) msg_mdl_start == alloc_fire);
 
   a_alloc_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
                    msg_fsb_alloc_valid && !fsb_msg_alloc_ready |=> msg_fsb_alloc_valid);
 
   a_eof_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
                    msg_fsb_eof_valid && !fsb_msg_eof_ready |=> msg_fsb_eof_valid);
 
   a_ist_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
                    !ist_msg_ready && (msg_ist_start_valid || msg_ist_key_valid ||
                    msg_ist_price_valid || msg_ist_size_valid || msg_ist_end_valid) |=>
                    $stable(
@@ -97,14 +112,14 @@ module ofg_msg_chk (
   // Beats
   // ==========================================================================
   a_ann_lands :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
                    msg_fsb_ann_valid |-> (msg_fsb_ann_mask != 8'd0) &&
                    ($countones(
       msg_fsb_ann_mask
   ) <= 8));
 
   a_ann_to_land :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
                    ann_fire |-> ##2 msg_fsb_land_valid &&
                    (msg_fsb_land_ctx == $past(
       msg_fsb_ann_ctx, 2
@@ -113,13 +128,13 @@ module ofg_msg_chk (
   )));
 
   a_land_announced :
-  assert property (@(posedge clk) disable iff (!rst_n) msg_fsb_land_valid |-> $past(ann_fire, 2));
+  assert property (@(posedge clk) disable iff (off) msg_fsb_land_valid |-> $past(ann_fire, 2));
 
   // ==========================================================================
   // Word ring
   // ==========================================================================
   a_ring_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) take_data |-> (12'(wq_q - retain) < 12'd8));
+  assert property (@(posedge clk) disable iff (off) take_data |-> (12'(wq_q - retain) < 12'd8));
 
   // ==========================================================================
   // Message order, landings and ends
@@ -140,7 +155,7 @@ module ofg_msg_chk (
       open_q     <= '0;
       ist_open_q <= '0;
       for (int c = 0; c < 8; c++) landed_q[c] <= '0;
-    end else begin
+    end else if (reset_seen) begin
       if (ann_fire) begin
         a_ann_oldest : assert (walk_q.size() != 0 && walk_q[0] == msg_fsb_ann_ctx);
       end
@@ -179,7 +194,7 @@ module ofg_msg_chk (
   // an aborted message lands nothing after its end, and its end follows its
   // last landing
   a_abort_after_landing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
                    msg_fsb_end_valid && msg_fsb_end_flags[FLAG_ABORT] |->
                    !(msg_fsb_land_valid && (msg_fsb_land_ctx == msg_fsb_end_ctx)));
 
@@ -231,18 +246,18 @@ module ofg_msg_chk (
 
   // no write without a beat owed, and the copy holds one at most
   a_pw_write_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
                    !(pw_written && pw_owed_q == '0) && pw_owed_q <= 2'd1);
 
   // a ready msg owes no list rows and no beat but the one it copied in the
   // cycle before
   a_pw_ready_settled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
                    msg_pw_ready && !pw_new_q |-> pw_owed_q == '0 && !ofg_msg.u_tables.flush_q);
 
   // with nothing in hand a cycle earlier, ready is high whatever the bus holds
   a_pw_ready_from_state :
-  assert property (@(posedge clk) disable iff (!rst_n) pw_idle_q |-> msg_pw_ready);
+  assert property (@(posedge clk) disable iff (off) pw_idle_q |-> msg_pw_ready);
 
   /* verilator lint_on SYNCASYNCNET */
 

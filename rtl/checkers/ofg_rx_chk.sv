@@ -56,6 +56,21 @@ module ofg_rx_chk #(
   localparam logic [7:0] XG_START = 8'hFB;
 
   // --------------------------------------------------------------------------
+  // First reset
+  // --------------------------------------------------------------------------
+  // Assertions wait for the first reset, because the simulator may start
+  // with random register contents and with rst_n high until the first
+  // edge. A reset held low from time zero has no falling edge, so a clock
+  // edge in reset also counts.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(negedge rst_n or posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  wire off = !rst_n || !reset_seen;
+
+  // --------------------------------------------------------------------------
   // Stream bracketing state
   // --------------------------------------------------------------------------
   logic       in_datagram_q;
@@ -96,7 +111,7 @@ module ofg_rx_chk #(
   assert property (@(posedge clk) reset_held && !rst_n |-> !rx_msg_valid);
 
   a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       rx_msg_valid & !msg_rx_ready |=> rx_msg_valid & $stable(
       rx_msg_kind
   ) & $stable(
@@ -112,30 +127,30 @@ module ofg_rx_chk #(
   ));
 
   a_kind_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_msg_valid |-> rx_msg_kind != 2'd3);
+  assert property (@(posedge clk) disable iff (off) rx_msg_valid |-> rx_msg_kind != 2'd3);
 
   // --------------------------------------------------------------------------
   // Bracketing
   // --------------------------------------------------------------------------
   a_start_outside :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       take & (rx_msg_kind == KIND_START) |-> !in_datagram_q);
 
   a_data_inside :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       take & (rx_msg_kind == KIND_DATA) |-> in_datagram_q & !after_last_q);
 
   a_data_bytes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       take & (rx_msg_kind == KIND_DATA) |-> (rx_msg_bytes != 4'd0) & (rx_msg_bytes <= 4'd8) &
       (rx_msg_last | (rx_msg_bytes == 4'd8)));
 
   a_end_inside :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       take & (rx_msg_kind == KIND_END) |-> in_datagram_q);
 
   a_frame_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       take & (rx_msg_kind != KIND_START) |-> rx_msg_frame == start_frame_q);
 
   // --------------------------------------------------------------------------
@@ -154,33 +169,33 @@ module ofg_rx_chk #(
   end
 
   a_one_item :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({admit, data_fire, end_item}));
+  assert property (@(posedge clk) disable iff (off) $onehot0({admit, data_fire, end_item}));
 
   a_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       item_valid |-> fifo_held_q < FIFO_CAPACITY || take);
 
   a_ram_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_ram_used <= FIFO_RAM);
+  assert property (@(posedge clk) disable iff (off) fifo_ram_used <= FIFO_RAM);
 
   a_used_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_used <= FIFO_CAPACITY);
+  assert property (@(posedge clk) disable iff (off) fifo_used <= FIFO_CAPACITY);
 
   a_used_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_used == fifo_held_q);
+  assert property (@(posedge clk) disable iff (off) fifo_used == fifo_held_q);
 
   a_empty_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_empty == (fifo_held_q == 10'd0));
+  assert property (@(posedge clk) disable iff (off) fifo_empty == (fifo_held_q == 10'd0));
 
   a_head_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_held_q != 10'd0 |-> rx_msg_valid);
+  assert property (@(posedge clk) disable iff (off) fifo_held_q != 10'd0 |-> rx_msg_valid);
 
   a_bypass_input :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       fifo_held_q == 10'd0 |-> rx_msg_valid == item_valid);
 
   a_bypass_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       rx_msg_valid & !fifo_empty |-> fifo_used != 10'd0);
 
   // --------------------------------------------------------------------------
@@ -196,7 +211,7 @@ module ofg_rx_chk #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       order_queue.delete();
-    end else begin
+    end else if (reset_seen) begin
       if (item_valid) order_queue.push_back(item_in);
       if (take) begin
         a_order : assert (order_queue.size() != 0 && order_queue[0] == item_out);
@@ -209,22 +224,22 @@ module ofg_rx_chk #(
   // Frame end
   // --------------------------------------------------------------------------
   a_fcs_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) end_fire & end_a_preamble_q |-> fcs_valid);
+  assert property (@(posedge clk) disable iff (off) end_fire & end_a_preamble_q |-> fcs_valid);
 
   // --------------------------------------------------------------------------
   // Frame events
   // --------------------------------------------------------------------------
   a_good_counted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       event_d[EV_GOOD] | event_d[EV_CUT] |-> event_d[EV_FRAME]);
 
   a_good_not_bad :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       event_d[EV_GOOD] |-> !event_d[EV_BAD_FCS] & !event_d[EV_ERROR] & !event_d[EV_LENGTH]
                            & !event_d[EV_CUT]);
 
   a_good_item :
-  assert property (@(posedge clk) disable iff (!rst_n) end_item |-> item_ok == event_d[EV_GOOD]);
+  assert property (@(posedge clk) disable iff (off) end_item |-> item_ok == event_d[EV_GOOD]);
 
   // --------------------------------------------------------------------------
   // Cover points
@@ -234,14 +249,14 @@ module ofg_rx_chk #(
   wire ipv4_bad = u_hdr.fixed_bad_q || u_hdr.length_bad_q || !u_hdr.sum_good;
 
   c_rx_end_other_control :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (off)
       term_now && !lane_term[term_lane] && !end_by_start);
 
   c_rx_start_inside_frame :
-  cover property (@(posedge clk) disable iff (!rst_n) end_by_start);
+  cover property (@(posedge clk) disable iff (off) end_by_start);
 
   c_rx_vlan_and_ipv4_bad :
-  cover property (@(posedge clk) disable iff (!rst_n) decide && u_hdr.vlan_bad_q && ipv4_bad);
+  cover property (@(posedge clk) disable iff (off) decide && u_hdr.vlan_bad_q && ipv4_bad);
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -40,20 +40,35 @@ module ofg_trg_chk (
   localparam int GLOBAL = 64;
 
   // ==========================================================================
+  // First reset
+  // ==========================================================================
+  // Assertions wait for the first reset, because the simulator may start
+  // with random register contents and with rst_n high until the first
+  // edge. A reset held low from time zero has no falling edge, so a clock
+  // edge in reset also counts.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(negedge rst_n or posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  wire off = !rst_n || !reset_seen;
+
+  // ==========================================================================
   // Trigger stream
   // ==========================================================================
 `ifndef FORMAL
   a_axis_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
       m_axis_tdata
   ));
 
   a_axis_last :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> m_axis_tlast);
+  assert property (@(posedge clk) disable iff (off) m_axis_tvalid |-> m_axis_tlast);
 
   a_axis_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       m_axis_tvalid |-> m_axis_tdata[127:126] != 2'd0 && m_axis_tdata[125:124] != 2'd0
                         && m_axis_tdata[125:124] != 2'd3);
 `endif
@@ -63,11 +78,11 @@ module ofg_trg_chk (
   // ==========================================================================
 `ifndef FORMAL
   a_wait_behind_close :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       wait_valid_q |-> m_axis_tvalid && !stage_trigger);
 
   a_wait_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       wait_valid_q && !m_axis_tready |=> wait_valid_q && $stable(
       wait_data_q
   ) && $stable(
@@ -76,7 +91,7 @@ module ofg_trg_chk (
 
   // the waiting trigger is the next record presented, whatever else is queued
   a_wait_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       wait_valid_q && close_hs |=> !wait_valid_q && stage_trigger && m_axis_tdata == $past(
       wait_data_q
   ) && out_group_q == $past(
@@ -89,10 +104,10 @@ module ofg_trg_chk (
   // ==========================================================================
 `ifndef FORMAL
   c_trg_trigger_behind_close :
-  cover property (@(posedge clk) disable iff (!rst_n) wait_valid_q && close_hs);
+  cover property (@(posedge clk) disable iff (off) wait_valid_q && close_hs);
 
   c_trg_halt_trigger_waiting :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(csr_trg_halt) && wait_valid_q);
+  cover property (@(posedge clk) disable iff (off) $rose(csr_trg_halt) && wait_valid_q);
 `endif
 
   // ==========================================================================
@@ -100,10 +115,10 @@ module ofg_trg_chk (
   // ==========================================================================
 `ifndef FORMAL
   a_table_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) table_count <= 7'd64);
+  assert property (@(posedge clk) disable iff (off) table_count <= 7'd64);
 
   a_table_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n) admit |-> table_count < 7'd64);
+  assert property (@(posedge clk) disable iff (off) admit |-> table_count < 7'd64);
 
   // a frame end resolves the open entries of its own frame and no other
   logic        frame_end_q;
@@ -117,18 +132,18 @@ module ofg_trg_chk (
   end
 
   a_frame_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       frame_end_q |-> (entry_open_q & resolving_q) == 64'd0 && (staying_q & ~entry_open_q) == 64'd0);
 
   a_halt_no_admit :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_trg_halt |-> !admit);
+  assert property (@(posedge clk) disable iff (off) csr_trg_halt |-> !admit);
 
   a_halt_resolves :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_trg_halt |=> entry_open_q == 64'd0);
+  assert property (@(posedge clk) disable iff (off) csr_trg_halt |=> entry_open_q == 64'd0);
 
   // a record newly presented after a halt cycle is never a confirm
   a_halt_no_confirm :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       csr_trg_halt && !(m_axis_tvalid && !m_axis_tready)
       |=> !(m_axis_tvalid && m_axis_tdata[127:126] == 2'd2));
 `endif
@@ -171,13 +186,13 @@ module ofg_trg_chk (
 
 `ifndef FORMAL
   a_close_after_trigger :
-  assert property (@(posedge clk) disable iff (!rst_n) !close_early);
+  assert property (@(posedge clk) disable iff (off) !close_early);
 
   a_close_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) !close_wrong);
+  assert property (@(posedge clk) disable iff (off) !close_wrong);
 
   a_close_score_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       close_hs |-> m_axis_tdata[78:55] == 24'd0 && !m_axis_tdata[123]);
 `endif
 
@@ -196,10 +211,10 @@ module ofg_trg_chk (
 
 `ifndef FORMAL
   a_cmd_status :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_open >= 0 && cmd_open <= 1);
+  assert property (@(posedge clk) disable iff (off) cmd_open >= 0 && cmd_open <= 1);
 
   a_sts_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (off)
       trg_csr_sts_valid && !csr_trg_sts_ready |=> trg_csr_sts_valid && $stable(
       trg_csr_sts_word
   ));
@@ -250,26 +265,26 @@ module ofg_trg_chk (
 
 `ifndef FORMAL
     a_tokens_sigma :
-    assert property (@(posedge clk) disable iff (!rst_n) tokens <= sigma);
+    assert property (@(posedge clk) disable iff (off) tokens <= sigma);
 
     a_fraction_zero :
-    assert property (@(posedge clk) disable iff (!rst_n) tokens == sigma |-> fraction == 8'd0);
+    assert property (@(posedge clk) disable iff (off) tokens == sigma |-> fraction == 8'd0);
 
     a_fraction_den :
-    assert property (@(posedge clk) disable iff (!rst_n) fraction < den || fraction == 8'd0);
+    assert property (@(posedge clk) disable iff (off) fraction < den || fraction == 8'd0);
 
     a_rate_args :
-    assert property (@(posedge clk) disable iff (!rst_n) den != 8'd0 && num <= den);
+    assert property (@(posedge clk) disable iff (off) den != 8'd0 && num <= den);
 
     a_stream_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) deficit <= 20'(den) * 20'(sigma));
+    assert property (@(posedge clk) disable iff (off) deficit <= 20'(den) * 20'(sigma));
 
     // the bound is inductive with the bucket's own credit counted in
     a_stream_credit :
-    assert property (@(posedge clk) disable iff (!rst_n) credit_used <= 20'(den) * 20'(sigma));
+    assert property (@(posedge clk) disable iff (off) credit_used <= 20'(den) * 20'(sigma));
 
     a_owed_token :
-    assert property (@(posedge clk) disable iff (!rst_n) owed && !settle |-> tokens != 8'd0);
+    assert property (@(posedge clk) disable iff (off) owed && !settle |-> tokens != 8'd0);
 `else
     always @(*) begin
       if (rst_n) begin

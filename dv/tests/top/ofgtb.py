@@ -136,7 +136,7 @@ class Testbench:
             dut.tod_ns.value = self.tod
 
     async def _clock(self):
-        # rst_n falls before the first clock edge. In simulation the unit flops are
+        # rst_n is low before the first clock edge. In simulation the unit flops are
         # cleared at once only when the synchronized reset starts high, and one that
         # starts low reaches them at the first edge.
         await Timer(CLOCK_PS // 2, unit="ps")
