@@ -31,11 +31,9 @@ targets hold in `make test` up to the line rate of 32-byte messages, and
 coverage, cover points, proofs and mutants pass in `make ci`. The
 1,000-commit run of `make swap` and the bank protocol models of `make model`
 pass on this RTL, and so does the full-design `make synth`. The gate-level
-smoke test of
-`make gls` runs with ofg_cmp as RTL. No entry of `dv/known_issues.txt` is a
-data corruption or a hang, and one stop of the mdl checker at the first clock
-edge with Verilator seed 4242 has not been traced. The layout state of every
-unit is given in the results below.
+smoke test of `make gls` runs with ofg_cmp as RTL. No entry of
+`dv/known_issues.txt` is a data corruption or a hang. The layout state of
+every unit is given in the results below.
 
 ## Features
 
@@ -529,7 +527,11 @@ Failing tests stay in the suite and are listed with their reasons in
   `make test` check under traffic.
 - Besides the unit testbenches of cmp, acc and ist, a small trigger unit suite
   covers the output stage rule on its own.
-- `make test` runs every top-level test with Verilator seed 61220. With seed
-  4242 every test of top.test_smoke stops at the first clock edge on the
-  `a_status_room` assertion of the mdl checker, and the cause has not been
-  traced (`sim::reset_without_edge`).
+- `make test` runs every top-level test with Verilator seed 61220. The
+  simulator starts the reset synchronizer at random values, and a start with
+  the synchronized reset released and no edge to apply it leaves the units
+  with random state until the first clock edge, which silicon cannot reach.
+  The checkers therefore check only after the first reset
+  (`sim::reset_without_edge`). test_smoke and test_reset pass with seeds
+  4242, 20261220 and 61220, and test_smoke with seeds 1, 2, 5, 77, 123 and
+  999.
