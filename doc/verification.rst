@@ -583,7 +583,7 @@ were written and not yet freed.
 ==========
 
 The figures in the table were measured by ``make coverage`` inside a
-clean-clone run of ``.ci/run`` on commit 9e4ce64, over every suite (260
+clean-clone run of ``.ci/run`` on commit d73975d, over every suite (393
 tests, all passed) on Verilator 5.052. Every unit meets 90 % of lines and
 branches, and all 52 cover points were hit.
 
@@ -604,7 +604,7 @@ branches, and all 52 cover points were hit.
      - 100.0 % (19 of 19)
    * - csr
      - 100.0 % (301 of 301)
-     - 98.5 % (133 of 135)
+     - 99.3 % (134 of 135)
    * - fsb
      - 98.7 % (378 of 383)
      - 98.6 % (141 of 143)
@@ -632,7 +632,7 @@ Verilator places line points on procedural blocks and branch points on
 neither toggle nor expression coverage was collected. The largest remaining
 gaps are these:
 
-* csr: responses held by ``bready`` or ``rready``.
+* csr: a response held by ``bready`` or ``rready``.
 * fsb: a decision of acc in the cycle in which its map result arrives.
 * msg: a message record made at the last word of a frame while the record
   slot is busy, and a record that fires while an end is still pending to ist,
@@ -641,6 +641,5 @@ gaps are these:
 * cmp: a constant function of the resolve stage that runs only at
   elaboration, and a profile write offered twice in a row.
 
-The coverage run took 48 minutes of the CI run, whose wall time of 65 minutes
-included a layout, a gate-level build and test builds of other work on the
-same 8-core machine.
+The coverage run took 32 minutes of the CI run, whose wall time of 49 minutes
+included the detailed routing of a layout on the same 8-core machine.

@@ -23,14 +23,15 @@ This is a pre-release of offing-gbdt. It becomes release 1.0 when every unit
 has passed `make pnr` or has its miss listed in `dv/known_issues.txt` after two
 attempts.
 
-The RTL and tests are those of commit 9e4ce64, on which `make ci` ended with
-478 passed, 0 failed. Every feature of the requirements is built, and the
+The design RTL is that of commit 9e4ce64. On commit d73975d, with the same
+design RTL and the current tests and checkers, `make ci` ended with 500
+passed, 0 failed. Every feature of the requirements is built, and the
 comparator node records are held in flops instead of banked SRAM because
 every record is read in every cycle. The latency, throughput and exactness
 targets hold in `make test` up to the line rate of 32-byte messages, and
 coverage, cover points, proofs and mutants pass in `make ci`. The
 1,000-commit run of `make swap` and the bank protocol models of `make model`
-pass on this RTL, and so does the full-design `make synth`. The gate-level
+pass on this design RTL, and so does the full-design `make synth`. The gate-level
 smoke test of `make gls` runs with ofg_cmp as RTL. No entry of
 `dv/known_issues.txt` is a data corruption or a hang. The layout state of
 every unit is given in the results below.
@@ -112,7 +113,10 @@ cache was cold, while the full-design `make synth` and a gate-level build ran
 beside it. It ended with 374 passed, 0 failed. The fifth row is a clean-clone
 run of commit 9e4ce64 on a new machine with every cache cold, while the layout
 of ofg_trg, the gate-level build and other test builds shared the machine
-(load 10 to 27). It ended with 478 passed, 0 failed.
+(load 10 to 27). It ended with 478 passed, 0 failed. The sixth row is a
+clean-clone run of commit d73975d while detailed routing of ofg_ist held 21 GB
+of the machine's 23 GB and 6 GB of swap (load 10 to 40). It ended with 500
+passed, 0 failed.
 
 | Run | lint | elab | formal | mutants | test | coverage | Total | Processor |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -121,6 +125,7 @@ of ofg_trg, the gate-level build and other test builds shared the machine
 | Every build cold, layout alongside | 384 s | 634 s | 703 s | 1,165 s | 1,720 s | 2,244 s | 37 min 24 s | 12,698 s |
 | Every build cold, synthesis alongside | 453 s | 634 s | 687 s | 1,090 s | 1,567 s | 1,900 s | 31 min 45 s | 9,130 s |
 | Every build cold, layout and gate-level build alongside | 1,014 s | 922 s | 1,059 s | 1,395 s | 1,953 s | 3,916 s | 65 min 16 s | 15,511 s |
+| Builds cold, layout in detailed routing alongside | 1,017 s | 1,019 s | 1,129 s | 1,398 s | 2,123 s | 2,924 s | 48 min 44 s | 14,577 s |
 
 Each time is the second at which the target ended, counted from the start of
 `make ci`. The first two rows ran on an earlier tree of 321 checks. With every
@@ -128,8 +133,8 @@ build warm, lint, elab, test and mutants ended within the ten minutes that CI
 aims at for them, and the whole run, with the proofs and the coverage run that
 CI adds once every unit runs at the top level, within its half hour. With the
 coverage builds cold beside them, `make test` ended at 885 s, over the ten
-minutes. The runs with cold caches beside other jobs took 37, 32 and 65
-minutes, over the half hour. The current tree of 478 checks has not been run
+minutes. The runs with cold caches beside other jobs took 37, 32, 65 and 49
+minutes, over the half hour. The current tree of 500 checks has not been run
 on an idle machine.
 
 The swap-safety target of 1,000 commits under line-rate load runs in
@@ -148,11 +153,11 @@ takes 23 % to 73 % more CPU time per test, so `make test` stays uninstrumented.
 The figures below were measured by the runs named in each row, on Verilator
 5.052 with the bound checkers on. Latency is counted from the XGMII cycle that
 carries the last byte of the last feature the decision needed to the cycle in
-which the trigger's `tvalid` rises. The RTL and tests have not changed since
+which the trigger's `tvalid` rises. The design RTL has not changed since
 commit 9e4ce64. The latency, throughput and score tests fail when their target
-is missed, so their pass in the CI run of that commit shows that the targets
-held there, and the worst figures they printed are those of the commit named
-in the row.
+is missed, so their pass in the CI run of commit d73975d shows that the
+targets hold there, and the worst figures they printed are those of the
+commit named in the row.
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
@@ -162,13 +167,13 @@ in the row.
 | Scores against the model | every score bit-exact | bit-exact for all four shapes; the model's scores equal those of onnxruntime's tree-ensemble regressor | `make test` (top.test_eval_scores, top.test_smoke, model.test_onnx) |
 | Swap safety | 1,000 commits under full load, no mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages in back-to-back frames, every trigger's epoch and score from the model under its bank, no datagram dropped, met on commit b4472b2 (the RTL of 9e4ce64) in 6 min 54 s; `make test` runs the same test with 40 commits | `make swap` (top.test_swap_safety) |
 | Regulation | at most σ + ρt triggers in any t cycles over the regulator sweep (1/5 to 16/80 at ρ = 0.2, 1/2 to 16/32 at ρ = 0.5) | every setting of the sweep within its bound, with `tready` free and held low about a third of the cycles; no trigger counts are recorded | `make test` (top.test_regulators::test_regulator_sweep, test_regulator_sweep_throttled) |
-| Line and branch coverage per unit | 90 % of lines and branches | every unit met: lines 97.8 % (trg) to 100 %, branches 96.7 % (msg) to 100 %, over the 260 tests of every suite, in the CI run of commit 9e4ce64 | `make coverage` |
-| Cover points of the verification plan | every point hit | 52 of 52 hit, the requirements' five corner cases included, in the CI run of commit 9e4ce64 | `make coverage` |
-| Formal proofs at two trees of depth 2 and other small sizes | one epoch per message, early decisions that agree with the full score, at most σ + ρt triggers in any t cycles | 11 passed in 45 s in the CI run of commit 9e4ce64: trg bucket bound, fsb, mdl, log FIFO, command queue FIFO and rx payload FIFO (depth 4) ownership and order, csr dispatch and credits, and the M37 equivalence unbounded; csr command order and urgent count bounded at depth 8; acc early decision bounded at depth 7; carry-save tree complete at 4 operands | `make formal` |
-| Mutants | 30 one-line faults drawn across the units, half in control logic, every survivor caught by a new test or proved equivalent, at most two waived | 30 rows, three per unit, 15 in control and 15 in data; every row passed in the CI run of commit 9e4ce64, with M08 waived, M31 proved equivalent by eqy (not re-run in CI) and M37 by the proof fsb_mapped | `make mutants` |
-| Lint and elaboration | Verilator -Wall and slang with every waiver given a reason; no unintended latch, combinational loop, undriven or multiply driven net | passed in the CI run of commit 9e4ce64 | `make lint`, `make elab` |
+| Line and branch coverage per unit | 90 % of lines and branches | every unit met: lines 97.8 % (trg) to 100 %, branches 96.7 % (msg) to 100 %, over the 393 tests of every suite, in the CI run of commit d73975d | `make coverage` |
+| Cover points of the verification plan | every point hit | 52 of 52 hit, the requirements' five corner cases included, in the CI run of commit d73975d | `make coverage` |
+| Formal proofs at two trees of depth 2 and other small sizes | one epoch per message, early decisions that agree with the full score, at most σ + ρt triggers in any t cycles | 11 passed in 110 s in the CI run of commit d73975d, every one unbounded: trg bucket bound, acc early decision, fsb, mdl, log FIFO, command queue FIFO and rx payload FIFO (depth 4) ownership and order, csr dispatch, credits, command order and urgent count, and the M37 equivalence; carry-save tree complete at 4 operands | `make formal` |
+| Mutants | 30 one-line faults drawn across the units, half in control logic, every survivor caught by a new test or proved equivalent, at most two waived | 30 rows, three per unit, 15 in control and 15 in data; every row passed in the CI run of commit d73975d, with M08 waived, M31 proved equivalent by eqy (not re-run in CI) and M37 by the proof fsb_mapped | `make mutants` |
+| Lint and elaboration | Verilator -Wall and slang with every waiver given a reason; no unintended latch, combinational loop, undriven or multiply driven net | passed in the CI run of commit d73975d | `make lint`, `make elab` |
 | Bank protocol models | each Murphi model within five minutes, what it leaves out stated | four models pass on commit b4472b2 with rumur 2025.02.02: bank_messages 3,470,816 states in 166 s, bank_pipeline 1,295,256 in 95 s, canary_queue 1,081,944 in 46 s, canary_pipeline 9,338 in 5 s; their checks and omissions are in the interface specification (section Protocol check) | `make model` |
-| CI time | lint, elab and test within ten minutes, the whole run with coverage, formal and mutants within half an hour (aims) | 473 s for lint to test and 12 min 22 s in all with every build warm on an idle machine, on an earlier tree of 321 checks; 65 min 16 s for the 478 checks of commit 9e4ce64 with every cache cold beside other jobs; no idle-machine run of the current tree | `make ci` |
+| CI time | lint, elab and test within ten minutes, the whole run with coverage, formal and mutants within half an hour (aims) | 473 s for lint to test and 12 min 22 s in all with every build warm on an idle machine, on an earlier tree of 321 checks; 48 min 44 s for the 500 checks of commit d73975d beside a layout in detailed routing; no idle-machine run of the current tree | `make ci` |
 | Synthesis of the full design, slow corner, 2.56 ns | 0 ps or more | on commit b4472b2 (the RTL of 9e4ce64): 2,837,871 cells and 280 macros in 433,532 µm², worst setup +220.8 ps, no negative slack, worst hold +5.3 ps before layout; per-unit figures below | `make synth` |
 | Layout of every unit, slow and fast corners, 2.56 ns | every net routed, no router DRC, no negative setup or hold slack | ofg_rx, ofg_acc, ofg_trg and ofg_log pass on their current RTL; ofg_csr passed before its last change; the first ofg_ist and ofg_fsb attempts missed; ofg_cmp was stopped in detailed routing; ofg_msg and ofg_mdl not yet laid out; table below | `make pnr` |
 | Gate-level simulation | netlist leaves reset from X with every control output known, passes one top-level test | every control output known in the 5,000 cycles after reset for all ten unit netlists of commit 9e4ce64 (ofg_cmp at two groups of eight lanes); top.test_smoke::test_smoke passes on ofg_top with the nine other unit netlists (351,549 cells) and ofg_cmp as RTL | `make gls` |
