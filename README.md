@@ -175,7 +175,7 @@ commit named in the row.
 | Bank protocol models | each Murphi model within five minutes, what it leaves out stated | four models pass on commit b4472b2 with rumur 2025.02.02: bank_messages 3,470,816 states in 166 s, bank_pipeline 1,295,256 in 95 s, canary_queue 1,081,944 in 46 s, canary_pipeline 9,338 in 5 s; their checks and omissions are in the interface specification (section Protocol check) | `make model` |
 | CI time | lint, elab and test within ten minutes, the whole run with coverage, formal and mutants within half an hour (aims) | 473 s for lint to test and 12 min 22 s in all with every build warm on an idle machine, on an earlier tree of 321 checks; 48 min 44 s for the 500 checks of commit d73975d beside a layout in detailed routing; no idle-machine run of the current tree | `make ci` |
 | Synthesis of the full design, slow corner, 2.56 ns | 0 ps or more | on commit b4472b2 (the RTL of 9e4ce64): 2,837,871 cells and 280 macros in 433,532 µm², worst setup +220.8 ps, no negative slack, worst hold +5.3 ps before layout; per-unit figures below | `make synth` |
-| Layout of every unit, slow and fast corners, 2.56 ns | every net routed, no router DRC, no negative setup or hold slack | ofg_rx, ofg_acc, ofg_trg and ofg_log pass on their current RTL; ofg_csr passed before its last change; the first ofg_ist and ofg_fsb attempts missed; ofg_cmp was stopped in detailed routing; ofg_msg and ofg_mdl not yet laid out; table below | `make pnr` |
+| Layout of every unit, slow and fast corners, 2.56 ns | every net routed, no router DRC, no negative setup or hold slack | ofg_rx, ofg_ist, ofg_acc, ofg_trg and ofg_log pass on their current RTL; ofg_csr passed before its last change; the first ofg_fsb attempt missed; ofg_cmp was stopped in detailed routing; ofg_msg and ofg_mdl not yet laid out; table below | `make pnr` |
 | Gate-level simulation | netlist leaves reset from X with every control output known, passes one top-level test | every control output known in the 5,000 cycles after reset for all ten unit netlists of commit 9e4ce64 (ofg_cmp at two groups of eight lanes); top.test_smoke::test_smoke passes on ofg_top with the nine other unit netlists (351,549 cells) and ofg_cmp as RTL | `make gls` |
 
 `make pnr` runs the flow unit by unit from `syn/pnr/config.mk` and
@@ -236,8 +236,8 @@ taken through detailed placement only, and the placed design was globally
 routed without a clock tree. The macros were placed in 7 s, detailed placement
 left no cell unplaced, global routing had no overflow, and the worst setup
 slack with ideal clocks was +213.0 ps after placement and +158.6 ps on
-global-route parasitics. Clock-tree synthesis and detailed routing have not
-been run.
+global-route parasitics. The full run on commit b4472b2, with the same RTL,
+passes (table below).
 
 ofg_cmp at `GROUPS 1 LANES 4` has no macros, but it needs 1.8 times the
 global-route wire of ofg_trg for about the same cell area (339 mm against
@@ -321,7 +321,7 @@ head of the repository. ofg_csr changed after its layout.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | ofg_rx | full | 4e2b4e9 | 7,497 | 0 | 0 | +311.0 ps | +27.8 ps | +695.8 ps | +22.5 ps | pass | `make pnr PNR_UNITS=ofg_rx` |
 | ofg_msg | `LANDINGS 1 TYPES 2` | | | | | | | | | not laid out | `make pnr PNR_UNITS=ofg_msg` |
-| ofg_ist | full | 3ddbf77 | | | | | | | | first attempt failed in detailed placement | `make pnr PNR_UNITS=ofg_ist` |
+| ofg_ist | full | b4472b2 | 60,476 | 0 | 0 | +196.0 ps | +46.3 ps | +816.5 ps | +29.5 ps | pass | `make pnr PNR_UNITS=ofg_ist` |
 | ofg_fsb | full | 456b5d0 | | | | | | | | first attempt stopped in global routing | `make pnr PNR_UNITS=ofg_fsb` |
 | ofg_cmp | `GROUPS 1 LANES 4` | 9e4ce64 | | | | | | | | stopped in detailed routing (19,834 violations after the first pass) | `make pnr PNR_UNITS=ofg_cmp` |
 | ofg_acc | full | 97868bf | 22,547 | 0 | 0 | +68.0 ps | +53.0 ps | +622.5 ps | +15.8 ps | pass | `make pnr PNR_UNITS=ofg_acc` |
@@ -330,7 +330,8 @@ head of the repository. ofg_csr changed after its layout.
 | ofg_mdl | full | | | | | | | | | not laid out | `make pnr PNR_UNITS=ofg_mdl` |
 | ofg_csr | full | 94ad3db | 38,651 | 0 | 0 | +573.1 ps | +22.1 ps | +869.8 ps | +19.5 ps | passed on 94ad3db, RTL changed since | `make pnr PNR_UNITS=ofg_csr` |
 
-ofg_rx, ofg_acc, ofg_trg and ofg_log pass `make pnr` on their current RTL.
+ofg_rx, ofg_ist, ofg_acc, ofg_trg and ofg_log pass `make pnr` on their
+current RTL.
 ofg_trg took 51 minutes on six cores with a peak of 11.6 GB, beside a CI run
 and a gate-level build, with its data registers without reset. ofg_rx
 took 19 minutes on six cores with a peak of 5.2 GB, after its frame-end and
@@ -354,8 +355,16 @@ The first attempt on ofg_ist (six cores) failed in detailed placement. The
 flow's macro placer took 36 minutes for the 156 register files, could not
 reach its target utilization and raised it to 0.80, and left gaps of 4 µm
 between macro columns. Twelve cells in such a gap at the bottom edge, tie
-cells of the macro pins and buffers, found no legal site. ofg_ist needs a
-floorplan of its own, as ofg_fsb has, before its second attempt.
+cells of the macro pins and buffers, found no legal site. The second attempt,
+with its own floorplan, passes. Clock-tree synthesis left setup at +185.8 ps
+after 1,129 hold buffers, and global routing had no overflow with 1,324 mm of
+wire. Detailed routing of the 416 µm square die peaked at 23.2 GB, above the
+machine's 23 GB, and finished only with a 16 GB swap file on the machine. It
+took 57 minutes on seven cores, with 22,167 violations after the first pass
+and none at the end. The flow stages took 156 minutes in all, 53 of them
+in global placement, whose routability loop ran 22 times without reaching its
+target. A run at six cores without swap was stopped at 21.8 GB in the first
+pass of detailed routing and the flow resumed from global routing.
 
 The first attempt on ofg_fsb (seven cores) was stopped in global routing,
 after 30 minutes of extra iterations to remove overflow, to end the run. After
