@@ -52,10 +52,7 @@ swap:
 
 elab:
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys \
-	  -p 'tee -o $(BUILD)/elab/check.txt check' \
-	  -p 'tee -o $(BUILD)/elab/latches.txt select -count t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr'
-	$(PYTHON) syn/elab_check.py $(BUILD)/elab/elab.log
+	yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
@@ -72,7 +69,6 @@ pnr:
 
 # gate-level reset checks and smoke test, a release check outside CI
 gls:
-	$(PYTHON) dv/gls/check_cells.py --build $(BUILD)/gls/cells
 	$(PYTHON) dv/gls/run_gls.py --build $(BUILD)/gls
 
 clean:

@@ -71,7 +71,7 @@ class Packages:
         self.ok = False
         self.output = ""
 
-    def install(self, origin):
+    def install(self):
         start = time.monotonic()
         steps = [[sys.executable, "-m", "venv", str(self.venv)],
                  [str(self.python), "-m", "pip", "install", "-q", "--no-compile", "-r",
@@ -151,14 +151,12 @@ def tally(target):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--venv", default="build/venv")
-    parser.add_argument("--only", nargs="*", default=None, help="targets to run")
     args = parser.parse_args()
 
     origin = time.monotonic()
     packages = Packages(args.venv)
-    plan = [row for row in PLAN if args.only is None or row[0] in args.only]
-    targets = [Target(*row) for row in plan]
-    threads = [threading.Thread(target=packages.install, args=(origin,))]
+    targets = [Target(*row) for row in PLAN]
+    threads = [threading.Thread(target=packages.install)]
     threads += [threading.Thread(target=run, args=(target, origin, packages, targets))
                 for target in targets]
     for thread in threads:

@@ -131,11 +131,6 @@ def test_names(path):
     return names
 
 
-def suite_modules(suite):
-    test_dir = ROOT / suite["test_dir"]
-    return suite["modules"] or sorted(p.stem for p in test_dir.glob("test_*.py"))
-
-
 # ----------------------------------------------------------------------------
 # Build
 # ----------------------------------------------------------------------------
@@ -192,8 +187,7 @@ def run_module(suite, module, build_dir, build_root, test_dir, timeout, testcase
     name = suite["name"]
     label = f"{module}.{testcase}" if testcase else module
     xml = build_dir / f"results_{label}.xml"
-    if xml.exists():
-        xml.unlink()
+    xml.unlink(missing_ok=True)
     env = dict(os.environ)
     env["PYTHONPATH"] = os.pathsep.join(
         [str(test_dir), str(ROOT / "dv"), str(ROOT / "dv" / "model"), env.get("PYTHONPATH", "")]
@@ -225,12 +219,10 @@ def run_module(suite, module, build_dir, build_root, test_dir, timeout, testcase
 
 def run_pytest(suite, build_root, timeout):
     name = suite["name"]
-    path = ROOT / suite["path"]
-    if not path.exists():
-        return [(f"{name}::<suite>", False, "suite folder missing")]
     xml = build_root / f"pytest_{name}.xml"
+    xml.unlink(missing_ok=True)
     cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
-           f"--junitxml={xml}", str(path)]
+           f"--junitxml={xml}", str(ROOT / suite["path"])]
     env = dict(os.environ)
     env["PYTHONPATH"] = os.pathsep.join([str(ROOT / "dv"), str(ROOT / "dv" / "model"),
                                          env.get("PYTHONPATH", "")])
@@ -252,10 +244,10 @@ class Durations:
     """Seconds each job took in earlier runs, kept in a JSON file."""
 
     def __init__(self, path):
-        self.path = Path(path) if path else None
+        self.path = Path(path)
         self.table = {}
         self.lock = threading.Lock()
-        if self.path and self.path.exists():
+        if self.path.exists():
             try:
                 self.table = json.loads(self.path.read_text())
             except ValueError:
@@ -269,8 +261,6 @@ class Durations:
             self.table[key] = round(seconds, 1)
 
     def save(self):
-        if not self.path:
-            return
         self.path.parent.mkdir(parents=True, exist_ok=True)
         with self.lock:
             partial = self.path.with_suffix(f".{os.getpid()}")
@@ -337,7 +327,10 @@ class Session:
     def submit(self, key, task):
         def job():
             start = time.monotonic()
-            self.add(task())
+            try:
+                self.add(task())
+            except Exception as error:  # a job that crashes fails
+                self.add([(key, False, f"crashed: {error!r}")])
             self.durations.record(key, time.monotonic() - start)
         self.queue.put(self.durations.expected(key), job)
 
@@ -349,7 +342,7 @@ class Session:
         """Builds the suite on its own thread, then queues one job per test."""
         name = suite["name"]
         test_dir = ROOT / suite["test_dir"]
-        modules = suite_modules(suite)
+        modules = suite["modules"] or sorted(p.stem for p in test_dir.glob("test_*.py"))
         if only_module:
             modules = [m for m in modules if m == only_module]
         if not modules:
@@ -395,6 +388,8 @@ class Session:
     def build_then_queue(self, suite, only_module):
         try:
             self.cocotb_suite(suite, only_module)
+        except Exception as error:  # a suite that cannot queue its tests fails
+            self.add([(f"{suite['name']}::<suite>", False, f"crashed: {error!r}")])
         finally:
             self.queue.producer_done()
 
@@ -404,35 +399,26 @@ class Session:
 # ----------------------------------------------------------------------------
 
 def main():
+    names = [s["name"] for s in PYTEST_SUITES + COCOTB_SUITES]
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "test"))
-    parser.add_argument("--only", nargs="*", default=None)
+    parser.add_argument("--only", nargs="+", choices=names, default=None)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 4)
     parser.add_argument("--timeout", type=int, default=900, help="processor seconds per test")
     parser.add_argument("--module", default=None)
     parser.add_argument("--coverage", action="store_true")
-    parser.add_argument("--durations", default=None,
-                        help="JSON file of test times, read for the order and rewritten")
     args = parser.parse_args()
 
     global COVERAGE
     COVERAGE = args.coverage
 
-    # a suite name that matches nothing would run nothing and pass
-    names = [s["name"] for s in PYTEST_SUITES + COCOTB_SUITES]
-    if args.only is not None:
-        unknown = sorted(set(args.only) - set(names))
-        if unknown or not args.only:
-            parser.error(f"--only takes one or more of {' '.join(names)}, "
-                         f"not {' '.join(unknown) or 'an empty list'}")
-
     build_root = Path(args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
+
     # CI keeps the times outside the clone, so the next run orders by them
     times = os.environ.get("OFG_TIMES")
-    durations = Durations(args.durations or (
-        Path(times) / f"{build_root.name}-durations.json" if times
-        else build_root / "durations.json"))
+    durations = Durations(Path(times) / f"{build_root.name}-durations.json" if times
+                          else build_root / "durations.json")
 
     pytest_suites = [s for s in PYTEST_SUITES if args.only is None or s["name"] in args.only]
     cocotb_suites = [s for s in COCOTB_SUITES if args.only is None or s["name"] in args.only]

@@ -7,3 +7,7 @@ hierarchy -check -top ofg_top
 proc
 flatten
 opt_clean
+
+# undriven, multiply driven and looped nets, then latches
+check -assert
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr

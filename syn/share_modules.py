@@ -15,7 +15,9 @@ CELL = re.compile(r"^  cell (\\\S+) (\S+)$")
 PRIVATE_CELL = re.compile(r"^(  cell \S+ )\$\S*$")
 NUMBERED = re.compile(r"\$(\d+)")
 PORT = re.compile(r"^  wire (?:width (\d+) )?(?:input|output|inout) \d+ \\(\S+)$")
-MEMORY = re.compile(r"^  memory (?:.*\s)?width (\d+) (?:.*\s)?size (\d+)\b.*\s(\S+)$")
+
+# smallest shared module, in lines of elaborated netlist, that keeps its hierarchy
+MIN_LINES = 10000
 
 
 # ----------------------------------------------------------------------------
@@ -81,7 +83,6 @@ def scan(path):
         digest = hashlib.sha1()
         numbers = {}
         children = []
-        memories = []
         ports = {}
         for line in body:
             port = PORT.match(line)
@@ -91,15 +92,6 @@ def scan(path):
             if cell:
                 children.append(cell.group(1))
                 line = "  cell \\<sub> " + cell.group(2)
-            memory = MEMORY.match(line)
-            if memory:
-                memories.append(
-                    {
-                        "name": memory.group(3).lstrip("\\"),
-                        "width": int(memory.group(1)),
-                        "size": int(memory.group(2)),
-                    }
-                )
             line = PRIVATE_CELL.sub(r"\1$", line)
             line = NUMBERED.sub(lambda m: "$" + str(numbers.setdefault(m.group(1), len(numbers))), line)
             digest.update(line.encode())
@@ -108,7 +100,6 @@ def scan(path):
         info[name] = {
             "digest": digest.hexdigest(),
             "children": children,
-            "memories": memories,
             "ports": ports,
             "lines": len(body),
             "blackbox": blackbox,
@@ -133,7 +124,6 @@ def keys(info):
         key[name] = hashlib.sha1("\n".join(parts).encode()).hexdigest()
         return key[name]
 
-    sys.setrecursionlimit(10000)
     for name in info:
         resolve(name)
     return key
@@ -149,14 +139,11 @@ def main():
     parser.add_argument("plan")
     parser.add_argument("--top", required=True)
     parser.add_argument("--keep-units", action="store_true", help="keep every module under the top")
-    parser.add_argument("--min-lines", type=int, default=10000, help="smallest shared module kept")
     args = parser.parse_args()
 
     info, order = scan(args.source)
     key = keys(info)
     top = "\\" + args.top
-    if top not in info:
-        sys.exit(f"share_modules: top {args.top} not in {args.source}")
 
     # canonical names
     variants = defaultdict(list)
@@ -194,7 +181,7 @@ def main():
         if not info[name]["blackbox"]
         and name != top
         and (
-            (uses[canonical[variant]] > 1 and subtree(name) >= args.min_lines)
+            (uses[canonical[variant]] > 1 and subtree(name) >= MIN_LINES)
             or (args.keep_units and canonical[variant] in direct)
         )
     )
@@ -227,13 +214,11 @@ def main():
             {
                 "path": instance_path(name),
                 "definition": base_name(name),
-                "module": canonical[key[name]].lstrip("\\"),
-                "memories": info[name]["memories"],
                 "ports": info[name]["ports"],
                 "macros": [c.lstrip("\\") for c in info[name]["children"] if c in info and info[c]["blackbox"]],
             }
         )
-    plan = {"top": args.top, "keep": keep, "instances": instances}
+    plan = {"keep": keep, "instances": instances}
     with open(args.plan, "w", encoding="utf-8") as out:
         json.dump(plan, out, indent=1)
 

@@ -36,10 +36,11 @@ SDC_COMMANDS = (
     "set_units",
 )
 
-# Known rule breaks. Each holds only while its id is listed in
-# dv/known_issues.txt, so deleting the line there brings the failure back.
+# Arrays over the flop limit that may stay in flops. Each holds only while its
+# id is listed in dv/known_issues.txt, so deleting the line there brings the
+# failure back.
 WAIVERS = {
-    "synth::cmp_record_arrays": ("arrays", r"(^ofg_cmp|\.u_cmp)\..*\.u_records$"),
+    "synth::cmp_record_arrays": r"(^ofg_cmp|\.u_cmp)\..*\.u_records$",
 }
 
 
@@ -198,10 +199,9 @@ def sdc_delays(sdc_path, ports_path):
 # ----------------------------------------------------------------------------
 # Rules
 # ----------------------------------------------------------------------------
-def waived(kind, subject, known, used):
-    for issue, (waiver_kind, pattern) in WAIVERS.items():
-        if waiver_kind == kind and issue in known and re.search(pattern, subject):
-            used.add(issue)
+def waived(path, known):
+    for issue, pattern in WAIVERS.items():
+        if issue in known and re.search(pattern, path):
             return issue
     return None
 
@@ -267,7 +267,6 @@ def section(title):
 
 def report(out_dir, top, root, lib_dir):
     known = known_ids(root)
-    used = set()
     verdicts = []
     areas = macro_areas(lib_dir)
     plan = json.loads((out_dir / "plan.json").read_text())
@@ -309,10 +308,13 @@ def report(out_dir, top, root, lib_dir):
 
     # macros
     section("Macros")
+    unknown = sorted(kind for kind in macros if kind not in areas)
+    if unknown:
+        raise Failure(f"no area in {lib_dir} for " + " ".join(unknown))
     print(f"{'macro':<22} {'count':>6} {'um2 each':>9} {'um2':>9}")
     for kind, number in sorted(macros.items()):
-        print(f"{kind:<22} {number:>6} {areas.get(kind, 0.0):>9.1f} {areas.get(kind, 0.0) * number:>9.0f}")
-    macro_area = sum(areas.get(kind, 0.0) * number for kind, number in macros.items())
+        print(f"{kind:<22} {number:>6} {areas[kind]:>9.1f} {areas[kind] * number:>9.0f}")
+    macro_area = sum(areas[kind] * number for kind, number in macros.items())
     print(f"{'total':<22} {sum(macros.values()):>6} {'':>9} {macro_area:>9.0f}")
 
     # worst paths
@@ -348,7 +350,6 @@ def report(out_dir, top, root, lib_dir):
     section("Timing")
     print(f"worst setup {timing['setup']:+.1f} ps, total negative {timing['tns']:.1f} ps, worst hold {timing['hold']:+.1f} ps")
     setup_breaks = []
-    setup_waived = []
     for unit, entry in sorted(units.items()):
         for check in ("internal", "entering"):
             slack, start, end, bound = entry[check]
@@ -356,19 +357,14 @@ def report(out_dir, top, root, lib_dir):
                 continue
             if bound:
                 setup_breaks.append(f"{unit} {check} not resolved, every enumerated path entered from outside")
-                continue
-            issue = waived("setup", start, known, used)
-            line = f"{unit} {check} {slack:+.1f} ps from {start}"
-            if issue:
-                setup_waived.append(f"{line} ({issue})")
             else:
-                setup_breaks.append(line)
-    if timing["setup"] < 0 and not setup_breaks and not setup_waived:
+                setup_breaks.append(f"{unit} {check} {slack:+.1f} ps from {start}")
+    if timing["setup"] < 0 and not setup_breaks:
         setup_breaks.append(f"worst setup {timing['setup']:+.1f} ps outside every unit")
     title = "setup slack 0 ps or more on every path"
     verdicts.append((title, setup_breaks))
-    print(f"{'FAIL' if setup_breaks else 'PASS'}  {title}{' except known issues' if setup_waived else ''}")
-    for line in setup_breaks + setup_waived:
+    print(f"{'FAIL' if setup_breaks else 'PASS'}  {title}")
+    for line in setup_breaks:
         print(f"      {line}")
     print("NOTE  hold is repaired in layout, so the hold figures are reported only")
 
@@ -383,7 +379,7 @@ def report(out_dir, top, root, lib_dir):
         if row["macros"] and capacity(row["macros"]) < row["bits"]:
             large_breaks.append(f"{row['path']}: {capacity(row['macros'])} macro bits for {row['bits']}")
         if row["bits"] > FLOP_MAX_BITS and not row["macros"]:
-            issue = waived("arrays", row["path"], known, used)
+            issue = waived(row["path"], known)
             if issue:
                 large_waived.append(f"{row['path']} ({issue})")
             else:
@@ -405,9 +401,6 @@ def report(out_dir, top, root, lib_dir):
 
     # result
     section("Result")
-    if top == "ofg_top":
-        for issue in sorted(i for i in known if i in WAIVERS and i not in used):
-            print(f"NOTE  {issue} is listed in dv/known_issues.txt but nothing needed it")
     failed = [title for title, problems in verdicts if problems]
     for title in failed:
         print(f"FAIL  {title}")
@@ -422,10 +415,7 @@ def main():
     out_dir = Path(sys.argv[1])
     top = sys.argv[2]
     root = Path(__file__).resolve().parent.parent
-    lib_dir = os.environ.get(
-        "SYNTH_LIB_DIR",
-        os.path.join(os.environ.get("FLOW_HOME", "/opt/orfs/flow"), "platforms/asap7/lib/NLDM"),
-    )
+    lib_dir = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow")) / "platforms/asap7/lib/NLDM"
     try:
         return report(out_dir, top, root, lib_dir)
     except (Failure, OSError, ValueError, KeyError) as error:

@@ -13,6 +13,9 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
 FLOW_HOME = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow"))
 CELL_MODELS = sorted((FLOW_HOME / "platforms/asap7/verilog/stdcell").glob("asap7sc7p5t_*.v"))
 MACRO_MODELS = sorted((ROOT / "rtl/common/macros").glob("*.v"))
@@ -30,6 +33,12 @@ CLOCK_HALF_NS = 1.28
 RESET_CYCLES = 16
 # Long enough for the 4,096-cycle memory walk of ofg_ist after reset.
 CHECK_CYCLES = 5000
+SMOKE_TIMEOUT = 7200
+
+# Verilation of 330,000 cells is the memory peak of the run, so the smoke model
+# is built on fewer threads than the RTL builds.
+VERILATE_JOBS = 1
+BUILD_JOBS = 2
 
 # ============================================================================
 # Control outputs per unit
@@ -217,7 +226,7 @@ def reset_check(unit, build, reuse):
     except (RuntimeError, OSError) as error:
         return False, f"no netlist: {error}"
 
-    names = {name for _d, name, _w, _s in ports if _d == "output"}
+    names = {name for direction, name, _w, _s in ports if direction == "output"}
     missing = [name for name in CONTROL_OUTPUTS[unit] if name not in names]
     if missing:
         return False, "not an output of the netlist: " + " ".join(missing)
@@ -247,17 +256,6 @@ def reset_check(unit, build, reuse):
 # ============================================================================
 # Top-level smoke test
 # ============================================================================
-def rtl_files(filelist):
-    files = []
-    for line in (ROOT / filelist).read_text().splitlines():
-        line = line.split("//")[0].strip()
-        if line.startswith("-f "):
-            files += rtl_files(line[3:].strip())
-        elif line:
-            files.append(ROOT / line)
-    return files
-
-
 def functional_netlist(unit, out_dir):
     """Unit netlist with every cell replaced by its Liberty function, flattened.
 
@@ -282,50 +280,33 @@ def functional_netlist(unit, out_dir):
     return netlist
 
 
-def smoke(build, gate_units, timeout, options):
+def smoke(build, gate_units):
     """test_smoke on ofg_top with the units of gate_units as netlists and the rest as RTL.
 
     Verilator runs it because Icarus cannot elaborate the comparator RTL
     (a constant function in a generate scope index).
     """
-    sys.path.insert(0, str(ROOT / "dv"))
-    import run_tests
-
-    sources = [ROOT / "rtl/top/ofg_top.v"] + rtl_files("rtl/ofg_common.f")
+    sources = [str(ROOT / "rtl/top/ofg_top.v")] + run_tests.read_filelist("rtl/ofg_common.f")
     for unit in CONTROL_OUTPUTS:
         if unit in gate_units:
             out_dir = build / f"syn-{unit}"
-            netlist = out_dir / f"{unit}_netlist.v"
-            if not options.cell_models:
-                netlist = functional_netlist(unit, out_dir)
-            sources += [out_dir / f"{unit}_wrap.v", netlist]
+            sources += [str(out_dir / f"{unit}_wrap.v"), str(functional_netlist(unit, out_dir))]
         else:
-            sources += rtl_files(f"rtl/{unit}.f")
-    if options.cell_models:
-        sources += CELL_MODELS
+            sources += run_tests.read_filelist(f"rtl/{unit}.f")
 
     # RTL units take the macro path of the RAM wrappers, as in make test
-    sources += rtl_files("rtl/ofg_macros_tb.f")
+    sources += run_tests.read_filelist("rtl/ofg_macros_tb.f")
 
-    # Verilation of 330,000 cells is the memory peak of the run, so it runs on
-    # fewer threads than the RTL builds, and the model can be split into smaller
-    # files with less compiler optimization.
     suite = dict(name="gls_top", toplevel="ofg_top", parameters={}, ports_only=True)
-    run_tests.VERILATE_JOBS = options.verilate_jobs
-    run_tests.BUILD_JOBS = options.build_jobs
-    if options.split:
-        run_tests.VERILATOR_ARGS += ["--output-split", str(options.split),
-                                     "--output-split-cfuncs", str(options.split)]
-    if options.opt_fast:
-        # a variable given in MAKEFLAGS overrides the one set in verilated.mk
-        os.environ["MAKEFLAGS"] = f"OPT_FAST={options.opt_fast}"
+    run_tests.VERILATE_JOBS = VERILATE_JOBS
+    run_tests.BUILD_JOBS = BUILD_JOBS
     try:
-        run_tests.build(suite, [str(s) for s in sources], build / "smoke", build / "smoke.log")
+        run_tests.build(suite, sources, build / "smoke", build / "smoke.log")
     except subprocess.CalledProcessError:
         return False, f"Verilator build failed, see {build / 'smoke.log'} ({peak_gb()})"
     print(f"smoke build done ({peak_gb()})", flush=True)
     outcome = run_tests.run_module(suite, "test_smoke", build / "smoke", build,
-                                   ROOT / "dv/tests/top", timeout, "test_smoke")
+                                   ROOT / "dv/tests/top", SMOKE_TIMEOUT, "test_smoke")
     failed = [note or name for name, ok, note in outcome if not ok]
     return not failed, "; ".join(failed)
 
@@ -341,41 +322,30 @@ def peak_gb():
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "gls"))
-    parser.add_argument("--units", nargs="*", default=list(CONTROL_OUTPUTS))
     parser.add_argument("--reuse", action="store_true",
                         help="keep netlists already in the build folder")
-    parser.add_argument("--no-smoke", action="store_true")
-    parser.add_argument("--timeout", type=int, default=7200)
-    parser.add_argument("--verilate-jobs", type=int, default=1)
-    parser.add_argument("--build-jobs", type=int, default=2)
-    parser.add_argument("--split", type=int, default=0,
-                        help="statements per file and function of the smoke model")
-    parser.add_argument("--opt-fast", default="", help="C++ optimization of the smoke model")
-    parser.add_argument("--cell-models", action="store_true",
-                        help="build the smoke model from the ASAP7 cell models")
     args = parser.parse_args()
 
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     results = []
-    for unit in args.units:
+    for unit in CONTROL_OUTPUTS:
         ok, note = reset_check(unit, build, args.reuse)
         results.append((f"gls::{unit}", ok, note))
         print(f"{'PASS' if ok else 'FAIL':6} gls::{unit} {note}".rstrip(), flush=True)
 
     # ofg_cmp stays RTL in the smoke run, because its reduced netlist does not
     # hold the profiles of the test.
-    if not args.no_smoke:
-        gate_units = [unit for unit in CONTROL_OUTPUTS
-                      if unit not in REDUCED_PARAMS
-                      and (build / f"syn-{unit}" / f"{unit}_netlist.v").exists()]
-        try:
-            ok, note = smoke(build, gate_units, args.timeout, args)
-        except Exception as error:  # a run that cannot start fails
-            ok, note = False, f"did not run: {error}"
-        note = (note + " " if note else "") + "(netlists: " + " ".join(gate_units) + ")"
-        results.append(("gls::top_smoke", ok, note))
-        print(f"{'PASS' if ok else 'FAIL':6} gls::top_smoke {note}", flush=True)
+    gate_units = [unit for unit in CONTROL_OUTPUTS
+                  if unit not in REDUCED_PARAMS
+                  and (build / f"syn-{unit}" / f"{unit}_netlist.v").exists()]
+    try:
+        ok, note = smoke(build, gate_units)
+    except Exception as error:  # a run that cannot start fails
+        ok, note = False, f"did not run: {error}"
+    note = (note + " " if note else "") + "(netlists: " + " ".join(gate_units) + ")"
+    results.append(("gls::top_smoke", ok, note))
+    print(f"{'PASS' if ok else 'FAIL':6} gls::top_smoke {note}", flush=True)
 
     passed = sum(1 for _t, ok, _n in results if ok)
     print(f"{passed} passed, {len(results) - passed} failed")

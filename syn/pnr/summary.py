@@ -89,22 +89,13 @@ def unit_row(out_dir, unit):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out_dir", help="output folder of syn/pnr.sh")
-    parser.add_argument("units", nargs="*", help="units to read, every unit folder if none")
+    parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
     out_dir = Path(args.out_dir).resolve()
-    if not out_dir.is_dir():
-        print(f"summary.py: no folder {out_dir}", file=sys.stderr)
-        return 1
-    units = args.units or sorted(path.name for path in out_dir.iterdir()
-                                 if (path / "logs" / PLATFORM).is_dir())
-    if not units:
-        print(f"summary.py: no unit in {out_dir}", file=sys.stderr)
-        return 1
-
     failed = 0
     print(ROW.format(*COLUMNS))
-    for unit in units:
+    for unit in args.units:
         try:
             row = unit_row(out_dir, unit)
         except (ReportError, ValueError) as error:
