@@ -202,6 +202,21 @@ The capacity figure of the interface specification (section 5.1) is measured
 in the model by ``dv/unit/ist/map_capacity.py``, which inserts sets of 4,096
 random keys into an empty map and counts refusals and moves per set.
 
+A map edit takes only cycles that message lookups leave free, and an
+``inst_map`` also waits for every message that found its slot and still owes
+a derived beat or an update (interface specification, section 5.1). In the
+move tests of ``ist.test_ist``, messages short enough to bring a key in every
+cycle held a move for 187 and 386 cycles, and back-to-back 32-byte messages
+left a move 8 to 17 cycles long. The ist move and edit tests gave the same
+command-to-status times with the wait for owed beats and updates as without
+it.
+
+The bound of 40 cycles for a move at the pace of 32-byte messages is derived
+in the specification from the per-message map reads and issue slots, for the
+steady state, and is not proved. ``ist.test_ist::test_move_lookups_line_rate``
+and ``top.test_ist_move::test_moving_key_at_line_rate`` check it, and the
+unit and top-level tests measured at most 17 cycles.
+
 4. Canary stop
 ==============
 
@@ -629,11 +644,14 @@ branches, and all 52 cover points were hit.
 
 Verilator places line points on procedural blocks and branch points on
 ``if``, ``case`` and ``?:`` arms. Continuous assignments carry no point, and
-neither toggle nor expression coverage was collected. The largest remaining
-gaps are these:
+neither toggle nor expression coverage was collected, so logic written as
+``assign`` statements is measured only through the branch points of its
+``?:`` operators and through the cover points. The largest remaining gaps are
+these:
 
 * csr: a response held by ``bready`` or ``rready``.
-* fsb: a decision of acc in the cycle in which its map result arrives.
+* fsb: a decision of acc in the cycle in which its map result arrives
+  (``acc_map_now`` in ``ofg_fsb_stream``), which no test reaches.
 * msg: a message record made at the last word of a frame while the record
   slot is busy, and a record that fires while an end is still pending to ist,
   whose control and data registers each count as lines.
@@ -643,3 +661,154 @@ gaps are these:
 
 The coverage run took 32 minutes of the CI run, whose wall time of 49 minutes
 included the detailed routing of a layout on the same 8-core machine.
+
+8. Formal proofs
+================
+
+``make formal`` runs the SymbiYosys proofs in the table, two at a time with a
+time-out of 300 s each, and prints a PASS or FAIL line for every proof and the
+tally. Each harness holds its block at a small size and leaves its inputs
+free within the rules of its ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 60 24
+
+   * - Proof
+     - Harness
+     - Method
+   * - ``acc_early``
+     - ofg_acc at two trees of depth 2, early decisions that agree with the
+       full score
+     - Unbounded, 1-induction
+   * - ``acc_csa``
+     - Carry-save tree of ofg_acc against a plain sum, 4 operands of 19 bits
+     - Combinational, complete
+   * - ``trg_bucket``
+     - One regulator bucket with the output stage, at most σ + ρt triggers in
+       any t cycles
+     - Unbounded, 3-induction
+   * - ``fsb_ctx``
+     - Context ring of ofg_fsb, allocation into free contexts in order,
+       release of the oldest, and the bank and epoch each context holds until
+       its release
+     - Unbounded, PDR
+   * - ``mdl_epoch``
+     - ofg_mdl with stub loader, canary and reader, bank ownership and one
+       epoch per message
+     - Unbounded, PDR
+   * - ``log_fifo``
+     - Log record FIFO at depth 4, order of two marked records
+     - Unbounded, PDR
+   * - ``csr_fifo``
+     - Command queue FIFO at depth 4, order of two marked records
+     - Unbounded, PDR
+   * - ``rx_fifo``
+     - Payload FIFO of ofg_rx at depth 4 with its two-entry output stage,
+       order of two marked items
+     - Unbounded, PDR
+   * - ``csr_cmd``
+     - Command dispatch and credits of ofg_csr
+     - Unbounded, 1-induction
+   * - ``csr_order``
+     - Command order and urgent count of ofg_csr
+     - Unbounded, 1-induction
+   * - ``fsb_mapped``
+     - Mapped flag written at allocation in ofg_fsb, against mutant M37
+     - Unbounded, equivalence by scorr and PDR
+
+In the CI run of commit d73975d all eleven passed within 110 s. The
+carry-save tree is proved only at the 4 operands of the formal
+configuration. The full tree of 32 operands of 22 bits did not finish within
+200 s.
+
+Mutant M31 is proved equivalent by the one eqy file of the project
+(``dv/unit/acc/csa_levels.eqy``), which compares the carry-save tree with the
+mutant and holds no flop. It is not run by ``make ci``. The sat strategy of
+the installed eqy passes every partition that holds a flop without finding a
+model at all, because its ``-set-init-undef`` together with
+``-set-def-formal`` leaves the problem unsatisfiable. On such a partition it
+proves nothing. The equivalence proofs of the ist, loader and msg file splits
+used Yosys ``equiv_make`` and ``equiv_induct``, and a separate eqy run of the
+ist and loader splits used the sby strategy with ``abc pdr``.
+
+9. Early decision bit
+=====================
+
+The scoreboard and the log check take from the reference model's
+``early_bounds`` helper whether a decision must carry the early bit, may carry
+it, or must not. The helper steps the bounds once per receive data item
+(payload bytes 8j to 8j + 7). A decision fixed in an item before the item of
+the last exit must be early, and one fixed in the item of the last exit may
+be taken with or without the early bit. A derived feature is counted as
+landing in the item of its key or price field, and the exits of a later item
+as later cycles.
+
+The design follows the cycle rules of the interface specification (sections
+5.3, 6.2 and 6.3). Derived features land three cycles after their source
+field, a group exits one tree per leaf memory per cycle, and exits follow no
+data-item order. The check is therefore looser and stricter than these rules
+in two cases:
+
+* It allows the early bit on a decision that only the last exit of the last
+  item fixes, which the evaluation rules make a decision on the score.
+* It can demand the early bit on a decision whose deciding exit is held
+  behind the last exit of a later item.
+
+``top.test_spec_eval::test_decisive_features_by_item`` checks decisive fields
+in one item and in two, in frames started in lane 0 and in lane 4, and
+``top.test_port_timing`` checks the landing and exit cycles at the ports.
+
+10. Simulator start
+===================
+
+``make test`` runs every top-level test with one Verilator seed, 61220, and
+every register, the ``rst_n`` input and both reset synchronizer stages start
+at random values. At its first evaluation Verilator can see an edge of the
+clock or of the synchronized reset that no signal made. The testbench writes
+1 and then 0 to ``rst_n`` at time zero, so only the 0 takes effect and
+``rst_n`` has no falling edge when it starts at 0. Verilator applies an
+asynchronous reset only at an edge, so a seed can start in one of three
+states that silicon cannot reach, because the synchronizer is held clear
+while ``rst_n`` is low:
+
+* The synchronized reset starts asserted with no edge (seed 20261220), and
+  the unit outputs keep their random values until the first clock edge.
+* The synchronized reset starts released with no edge to clear it before the
+  first clock edge (seed 4242, which stopped at 2.56 ns on ``a_status_room``
+  of ``ofg_mdl_chk`` because of the random status count).
+* A clock edge comes at time zero before any reset (seeds 2 and 77, which
+  stopped on the rx and ist checkers).
+
+Every checker therefore waits for its first reset, a falling ``rst_n`` or a
+clock edge with ``rst_n`` low, before it checks anything. The checkers of
+csr, log, mdl, msg and rx and the handshake monitor of
+``top.test_mdl_reset`` check outputs in reset from the second clock edge in
+reset, because a reset that starts asserted reaches the flops only at the
+first edge. The asynchronous reset itself is therefore checked only at the
+nine closed ports of ``top.test_reset::test_reset_mid_traffic``, a quarter
+cycle after ``rst_n`` falls in mid-traffic, and not on the internal
+handshakes (``sim::reset_without_edge``).
+
+The seeds other than that of ``make test`` were run on single modules and
+suites. The table gives the runs with the checkers of commit cf52ddb.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Modules and suites
+     - Seeds that pass
+   * - ``top.test_smoke``, ``top.test_reset``, ``top.test_mdl_reset``,
+       ``top.test_rx_reset``
+     - 2, 77, 4242
+   * - ``top.test_smoke``, ``top.test_reset``
+     - 20261220, 61220
+   * - ``top.test_smoke``
+     - 1, 5, 123, 999
+   * - The four ``test_mdl`` modules, the cmp, ist, rx and trg suites
+     - 20261220
+
+Before that change, ``test_smoke``, ``test_reset``, ``test_mdl_reset`` and
+``test_rx_reset`` passed with seeds 20261220, 3, 11 and 61220, and twelve
+top-level modules passed with seed 97531.
