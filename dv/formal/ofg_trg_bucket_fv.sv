@@ -12,6 +12,7 @@ module ofg_trg_bucket_fv (
     input wire [7:0] set_den,
     input wire       candidate,
     input wire       candidate_draws,
+    input wire       halt,
     input wire       close_ready,
     input wire       tready
 );
@@ -22,7 +23,8 @@ module ofg_trg_bucket_fv (
   // The stage presents one trigger, confirm or cancel, and a trigger admitted
   // while a confirm or cancel is held waits behind it. A presented or waiting
   // trigger still owes one token of each bucket it draws on, so admission of
-  // a second one needs two tokens.
+  // a second one needs two tokens. A halt closes admission and withdraws the
+  // waiting trigger, which then owes nothing.
   reg        stage_valid_q;
   reg        stage_trigger_q;
   reg        stage_draws_q;
@@ -36,12 +38,14 @@ module ofg_trg_bucket_fv (
   wire [7:0] den;
 
   wire       stage_free = !stage_valid_q || tready;
+  wire       withdraw = wait_valid_q && halt;
+  wire       wait_take = wait_valid_q && !halt;
   wire       stage_trigger = stage_valid_q && stage_trigger_q;
   wire       stage_take = stage_trigger && tready && stage_draws_q;
   wire       owed = (stage_trigger && stage_draws_q) || (wait_valid_q && wait_draws_q);
   wire       busy = wait_valid_q || (stage_trigger && !tready);
   wire       ready = (|tokens[7:1]) || (tokens[0] && !owed);
-  wire       admit = candidate && !busy && (!candidate_draws || ready);
+  wire       admit = candidate && !halt && !busy && (!candidate_draws || ready);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -52,11 +56,11 @@ module ofg_trg_bucket_fv (
       wait_draws_q    <= 1'b0;
     end else begin
       if (stage_free) begin
-        stage_valid_q   <= wait_valid_q || admit || close_ready;
-        stage_trigger_q <= wait_valid_q || admit;
-        stage_draws_q   <= wait_valid_q ? wait_draws_q : admit && candidate_draws;
+        stage_valid_q   <= wait_take || admit || close_ready;
+        stage_trigger_q <= wait_take || admit;
+        stage_draws_q   <= wait_take ? wait_draws_q : admit && candidate_draws;
       end
-      wait_valid_q <= !stage_free && (wait_valid_q || admit);
+      wait_valid_q <= !stage_free && (wait_valid_q || admit) && !halt;
       if (!stage_free && admit) begin
         wait_draws_q <= candidate_draws;
       end
@@ -83,7 +87,8 @@ module ofg_trg_bucket_fv (
   // ==========================================================================
   // deficit is max(den * A - num * t) over the windows ending now, so
   // deficit <= den * sigma bounds every window by sigma + rho * t. A trigger
-  // admitted or presented before a reg_set is left out of the count.
+  // admitted or presented before a reg_set is left out of the count, until it
+  // takes its token or is withdrawn.
   reg  [19:0] deficit_q;
   reg         settle_q;
 
@@ -95,9 +100,9 @@ module ofg_trg_bucket_fv (
       settle_q  <= 1'b0;
     end else if (set) begin
       deficit_q <= 20'd0;
-      settle_q  <= (owed && !stage_take) || (admit && candidate_draws);
+      settle_q  <= (owed && !stage_take && !withdraw) || (admit && candidate_draws);
     end else begin
-      if (stage_take && settle_q) begin
+      if ((stage_take || withdraw) && settle_q) begin
         settle_q <= 1'b0;
       end
       deficit_q <= (deficit_q + added > {12'd0, num}) ? deficit_q + added - {12'd0, num} : 20'd0;

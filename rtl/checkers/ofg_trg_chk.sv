@@ -11,6 +11,13 @@ module ofg_trg_chk (
     input wire         m_axis_tready,
     input wire         m_axis_tlast,
     input wire         csr_trg_halt,
+    input wire         fsb_trg_valid,
+    input wire         fsb_trg_kind,
+    input wire [  1:0] fsb_trg_decision,
+    // only the halted event is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [  7:0] trg_csr_event,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire         trg_csr_sts_valid,
     input wire         csr_trg_sts_ready,
     input wire [ 31:0] trg_csr_sts_word,
@@ -26,6 +33,10 @@ module ofg_trg_chk (
     input wire         beat_frame_end,
     input wire [  5:0] out_group_q,
     input wire [  6:0] table_count,
+    input wire [  6:0] alloc_ptr_q,
+    input wire [  6:0] fetch_ptr_q,
+    input wire         fetch,
+    input wire [  1:0] halted_owed_q,
     input wire [ 63:0] entry_open_q,
     input wire [ 63:0] entry_match,
     input wire [519:0] bucket_tokens,
@@ -83,7 +94,7 @@ module ofg_trg_chk (
 
   a_wait_hold :
   assert property (@(posedge clk) disable iff (off)
-      wait_valid_q && !m_axis_tready |=> wait_valid_q && $stable(
+      wait_valid_q && !m_axis_tready && !csr_trg_halt |=> wait_valid_q && $stable(
       wait_data_q
   ) && $stable(
       wait_group_q
@@ -92,10 +103,39 @@ module ofg_trg_chk (
   // the waiting trigger is the next record presented, whatever else is queued
   a_wait_next :
   assert property (@(posedge clk) disable iff (off)
-      wait_valid_q && close_hs |=> !wait_valid_q && stage_trigger && m_axis_tdata == $past(
+      wait_valid_q && close_hs && !csr_trg_halt |=> !wait_valid_q && stage_trigger && m_axis_tdata == $past(
       wait_data_q
   ) && out_group_q == $past(
       wait_group_q
+  ));
+`endif
+
+  // The waiting trigger is the newest allocation, and its entry is not
+  // fetched while it waits, so a halt frees it by stepping the pointer back.
+  logic [6:0] newest_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest_q <= '0;
+    end else if (admit) begin
+      newest_q <= alloc_ptr_q;
+    end
+  end
+
+`ifndef FORMAL
+  a_wait_newest :
+  assert property (@(posedge clk) disable iff (off) wait_valid_q |-> alloc_ptr_q == newest_q + 7'd1);
+
+  a_wait_not_fetched :
+  assert property (@(posedge clk) disable iff (off) wait_valid_q && fetch |-> fetch_ptr_q != newest_q);
+
+  a_halt_withdraws :
+  assert property (@(posedge clk) disable iff (off) csr_trg_halt |=> !wait_valid_q);
+
+  a_withdraw_frees :
+  assert property (@(posedge clk) disable iff (off)
+      wait_valid_q && csr_trg_halt |=> alloc_ptr_q == $past(
+      newest_q
   ));
 `endif
 
@@ -146,6 +186,12 @@ module ofg_trg_chk (
   assert property (@(posedge clk) disable iff (off)
       csr_trg_halt && !(m_axis_tvalid && !m_axis_tready)
       |=> !(m_axis_tvalid && m_axis_tdata[127:126] == 2'd2));
+
+  // no trigger record is newly presented while the engine is halted
+  a_halt_no_trigger :
+  assert property (@(posedge clk) disable iff (off)
+      csr_trg_halt && !(m_axis_tvalid && !m_axis_tready)
+      |=> !(m_axis_tvalid && m_axis_tdata[127:126] == 2'd1));
 `endif
 
   // One confirm or cancel per trigger, in trigger order. Every trigger that
@@ -194,6 +240,46 @@ module ofg_trg_chk (
   a_close_score_zero :
   assert property (@(posedge clk) disable iff (off)
       close_hs |-> m_axis_tdata[78:55] == 24'd0 && !m_axis_tdata[123]);
+
+  // Every entry belongs to a trigger that is presented, waiting or sent
+  // without its confirm or cancel. A withdrawn trigger gives its entry back
+  // and is never counted as sent, so it is owed no record.
+  a_table_triggers :
+  assert property (@(posedge clk) disable iff (off)
+      table_count == 7'(triggers_sent - closes_sent) + 7'(stage_trigger) + 7'(wait_valid_q));
+`endif
+
+  // ==========================================================================
+  // Halted events
+  // ==========================================================================
+  // Every decision refused by the halt and every withdrawn trigger is counted
+  // once. The event output carries one a cycle, and the carry drains in the
+  // first cycle with no halted refusal.
+  wire         halted_refusal = csr_trg_halt && fsb_trg_valid && fsb_trg_kind == 1'b0 &&
+      (fsb_trg_decision == 2'd1 || fsb_trg_decision == 2'd2);
+  int unsigned halted_due;
+  int unsigned halted_counted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halted_due     <= 0;
+      halted_counted <= 0;
+    end else begin
+      halted_due     <= halted_due + 32'(halted_refusal) + 32'(wait_valid_q && csr_trg_halt);
+      halted_counted <= halted_counted + 32'(trg_csr_event[1]);
+    end
+  end
+
+`ifndef FORMAL
+  a_halted_once :
+  assert property (@(posedge clk) disable iff (off)
+      halted_due - halted_counted == 32'(halted_owed_q) + 32'(trg_csr_event[1]));
+
+  a_halted_carry_bound :
+  assert property (@(posedge clk) disable iff (off) halted_owed_q <= 2'd1);
+
+  a_halted_carry :
+  assert property (@(posedge clk) disable iff (off) !halted_refusal |=> halted_owed_q == 2'd0);
 `endif
 
   // ==========================================================================
@@ -226,7 +312,8 @@ module ofg_trg_chk (
   // Per regulator, deficit tracks max(den * A - num * t) over windows ending
   // now, so deficit <= den * sigma is the sigma + rho * t bound on the stream.
   // It restarts at reg_set, and a trigger that was presented, waiting or
-  // admitted before that reg_set is left out of the count.
+  // admitted before that reg_set is left out of the count. A halt that
+  // withdraws that trigger ends the exception, because it takes no token.
   for (genvar r = 0; r < REGS; r++) begin : g_reg
     wire  [ 7:0] tokens = bucket_tokens[r*8+:8];
     wire  [ 7:0] fraction = bucket_fraction[r*8+:8];
@@ -236,6 +323,7 @@ module ofg_trg_chk (
     wire         draws = (r == GLOBAL) ? 1'b1 : (out_group_q == r[5:0]);
     wire         wait_draws = wait_valid_q && (r == GLOBAL || wait_group_q == r[5:0]);
     wire         take = trigger_hs && draws;
+    wire         withdrawn = wait_draws && csr_trg_halt;
 
     logic [19:0] deficit;
     logic        settle;
@@ -249,10 +337,10 @@ module ofg_trg_chk (
         settle  <= 1'b0;
       end else if (bucket_set[r]) begin
         deficit <= '0;
-        settle  <= (stage_trigger && draws && !trigger_hs) || wait_draws ||
+        settle  <= (stage_trigger && draws && !trigger_hs) || (wait_draws && !withdrawn) ||
                    (admit && (r == GLOBAL || fsb_trg_rgroup == r[5:0]));
       end else begin
-        if (take && settle) begin
+        if ((take || withdrawn) && settle) begin
           settle <= 1'b0;
         end
         if (deficit + ((take && !settle) ? {12'd0, den} : 20'd0) > {12'd0, num}) begin

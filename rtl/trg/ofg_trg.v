@@ -84,6 +84,11 @@ module ofg_trg (
   reg [OFG_RGRP_W-1:0] wait_group_q;
   reg [OFG_AXIS_W-1:0] wait_data_q;
 
+  // A halt withdraws a waiting trigger, also when the record ahead of it
+  // completes its handshake in the same cycle.
+  wire withdraw = wait_valid_q & csr_trg_halt;
+  wire wait_take = wait_valid_q & !csr_trg_halt;
+
   wire stage_free = !out_valid_q | m_axis_tready;
   wire stage_hs = out_valid_q & m_axis_tready;
   wire trigger_hs = stage_hs & out_trigger_q;
@@ -154,6 +159,7 @@ module ofg_trg (
   reg [PTR_W-1:0] send_ptr_q;
 
   wire [PTR_W-1:0] table_count = alloc_ptr_q - send_ptr_q;
+  wire [PTR_W-1:0] fetch_next_ptr = fetch_ptr_q + 1'b1;
   wire table_full = (table_count == ENTRIES[PTR_W-1:0]);
 
   wire beat_decision = fsb_trg_valid & (fsb_trg_kind == OFG_RET_DECISION);
@@ -206,6 +212,10 @@ module ofg_trg (
   // or cancel record completes its handshake. A halt also turns every confirm
   // not yet presented into a cancel, wherever it is queued.
   //
+  // A waiting trigger is the newest allocation. Its entry is not fetched
+  // while it waits, so a halt can hand it back by stepping the allocation
+  // pointer back, with no record queued for it.
+  //
   // Decisions arrive out of message order, so a trigger of the next frame can
   // be admitted ahead of the last trigger of this one. Each frame end resolves
   // only the entries tagged with its frame, and the fetch still waits on the
@@ -252,18 +262,19 @@ module ofg_trg (
   end
 
   // fetch resolved entries into a two-entry prefetch queue
-  reg                rd_pending_q;
-  reg                rd_confirm_q;
-  reg  [        1:0] pf_count_q;
-  reg  [  ENTRY_W:0] pf_head_q;
-  reg  [  ENTRY_W:0] pf_tail_q;
+  reg rd_pending_q;
+  reg rd_confirm_q;
+  reg [1:0] pf_count_q;
+  reg [ENTRY_W:0] pf_head_q;
+  reg [ENTRY_W:0] pf_tail_q;
   wire [ENTRY_W-1:0] rd_data;
 
-  wire               close_valid = (pf_count_q != 2'd0);
-  wire               close_pop = close_valid & stage_free & !admit & !wait_valid_q;
-  wire               fetch_ready = (fetch_ptr_q != alloc_ptr_q) & !entry_open_q[fetch_index];
-  wire [        2:0] pf_after = {1'b0, pf_count_q} + {2'd0, rd_pending_q} - {2'd0, close_pop};
-  wire               fetch = fetch_ready & (pf_after < 3'd2);
+  wire close_valid = (pf_count_q != 2'd0);
+  wire close_pop = close_valid & stage_free & !admit & !wait_take;
+  wire fetch_waiting = wait_valid_q & (fetch_next_ptr == alloc_ptr_q);
+  wire fetch_ready = (fetch_ptr_q != alloc_ptr_q) & !entry_open_q[fetch_index] & !fetch_waiting;
+  wire [2:0] pf_after = {1'b0, pf_count_q} + {2'd0, rd_pending_q} - {2'd0, close_pop};
+  wire fetch = fetch_ready & (pf_after < 3'd2);
 
   ofg_ram_1r1w #(
       .WIDTH (ENTRY_W),
@@ -291,6 +302,8 @@ module ofg_trg (
     end else begin
       if (admit) begin
         alloc_ptr_q <= alloc_ptr_q + 1'b1;
+      end else if (withdraw) begin
+        alloc_ptr_q <= alloc_ptr_q - 1'b1;
       end
       if (fetch) begin
         fetch_ptr_q <= fetch_ptr_q + 1'b1;
@@ -366,23 +379,24 @@ module ofg_trg (
   // Triggers take the stage ahead of any confirm or cancel record. A trigger
   // admitted while a confirm or cancel is held by tready waits in its own
   // register, because a presented record cannot be withdrawn, and takes the
-  // stage in the cycle after that record's handshake.
+  // stage in the cycle after that record's handshake, unless a halt
+  // withdraws it first.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q   <= 1'b0;
       out_trigger_q <= 1'b0;
       out_cancel_q  <= 1'b0;
     end else if (stage_free) begin
-      out_valid_q   <= wait_valid_q | admit | close_valid;
-      out_trigger_q <= wait_valid_q | admit;
-      out_cancel_q  <= !wait_valid_q & !admit & close_valid & !close_confirm;
+      out_valid_q   <= wait_take | admit | close_valid;
+      out_trigger_q <= wait_take | admit;
+      out_cancel_q  <= !wait_take & !admit & close_valid & !close_confirm;
     end
   end
 
   // record is read only while presented, group only for a presented trigger
   always @(posedge clk) begin
     if (stage_free) begin
-      if (wait_valid_q) begin
+      if (wait_take) begin
         out_group_q <= wait_group_q;
         out_data_q  <= wait_data_q;
       end else if (admit) begin
@@ -398,7 +412,7 @@ module ofg_trg (
     if (!rst_n) begin
       wait_valid_q <= 1'b0;
     end else begin
-      wait_valid_q <= !stage_free & (wait_valid_q | admit);
+      wait_valid_q <= !stage_free & (wait_valid_q | admit) & !csr_trg_halt;
     end
   end
 
@@ -467,12 +481,20 @@ module ofg_trg (
   // ==========================================================================
   reg [OFG_TRG_EV_W-1:0] event_q;
 
+  // The counter takes one event a cycle. A withdrawn trigger and a decision
+  // refused by the halt can meet in the halt's first cycle, so one of them is
+  // carried until a cycle that refuses no decision as halted.
+  reg [1:0] halted_owed_q;
+  wire [1:0] halted_now = {1'b0, candidate & block_halt} + {1'b0, withdraw} + halted_owed_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_q <= {OFG_TRG_EV_W{1'b0}};
+      event_q       <= {OFG_TRG_EV_W{1'b0}};
+      halted_owed_q <= 2'd0;
     end else begin
+      halted_owed_q                <= halted_now - {1'b0, halted_now != 2'd0};
       event_q[OFG_TRG_EV_SENT]     <= trigger_hs;
-      event_q[OFG_TRG_EV_HALTED]   <= candidate & block_halt;
+      event_q[OFG_TRG_EV_HALTED]   <= (halted_now != 2'd0);
       event_q[OFG_TRG_EV_DISABLED] <= candidate & block_disabled;
       event_q[OFG_TRG_EV_GROUP]    <= candidate & block_group;
       event_q[OFG_TRG_EV_GLOBAL]   <= candidate & block_global;
