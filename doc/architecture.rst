@@ -691,6 +691,18 @@ its group and global tokens count as owed. Admission reads ``m_axis_tready``
 only in the output-busy term, and every output of trg is a register. The
 table lists the registers of the output stage.
 
+A halt withdraws a waiting trigger. In the halt's first cycle the waiting
+register clears and does not load the output stage, even when the held record
+completes its handshake in that cycle, and the allocation pointer steps back
+by one. The waiting trigger is always the newest allocation, because the
+output-busy term refuses every decision while it waits, and the table fetch
+does not read the newest entry while a trigger waits. Stepping the pointer
+back therefore frees the entry with nothing queued for it and leaves the
+order of the confirm and cancel records already fetched unchanged. The
+halted event can meet a decision refused as halted in that cycle, so a
+two-bit count carries the second event to the first cycle that refuses no
+decision.
+
 .. list-table::
    :header-rows: 1
 

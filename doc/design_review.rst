@@ -374,3 +374,111 @@ the measured line rate includes the split.
      - ``make synth`` on commit 26fe47d: ofg_cmp 2,463,218 cells and
        307,930 µm², setup met;
        the record arrays are listed as ``synth::cmp_record_arrays``
+
+6. Review of the halt withdrawal
+================================
+
+A trigger admitted while a confirm or cancel is held by ``m_axis_tready``
+waits in the waiting register. The change lets ``eng_halt`` withdraw it. The
+waiting register clears in the halt's first cycle and never loads the output
+stage, the allocation pointer steps back by one, and the withdrawal is counted
+once under halted. The change was reviewed against the requirements and the
+changed plan only, without the RTL. The findings are listed in the table,
+numbered after those of section 5.
+
+Several cases were worked through and hold as planned. When the held record
+completes in the halt's first cycle, the table count drops by two in that
+cycle, one entry for the record and one for the withdrawal. A full table with
+the waiting trigger as its 64th entry, a ``reg_set`` in the halt's first cycle
+and a frame status that has already resolved the waiting entry give no
+record, take no token and leave counters 16 and 23 unchanged for the withdrawn
+trigger. The architecture does not say how the set of entries cancelled at a
+halt is bounded. A trigger admitted after ``eng_resume`` into the entry freed
+by a withdrawal, while older cancels are still queued, must wait for the
+status of its own frame, and the resume test must check that it does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - 23
+     - A trigger waiting behind a held confirm is presented and cancelled
+       after ``eng_halt``, so a trigger leaves after halt.
+     - High
+     - Halt withdraws the waiting trigger (Interface Specification, section
+       7.5).
+     - ``top.test_halt`` new cases for ``tready`` released 1, 2 and 40
+       cycles after the halt and for a halt in the handshake cycle, the unit
+       test of ofg_trg, and checker assertions on the waiting register and on
+       trigger presentation while halted. ``top.test_halt`` (5 cases) and
+       ``trg.test_trg`` (12 cases) pass on the final tree of the change.
+   * - 24
+     - A confirm is held by ``tready`` with a trigger waiting, and ``tready``
+       rises in the cycle of the ``eng_halt`` doorbell write. The confirm
+       completes there, the waiting register loads the output stage, and the
+       trigger is presented in the halt's first cycle and later cancelled.
+       The interface specification withdraws every trigger that waits when
+       the halt acts, which is the doorbell write. A decision admitted into
+       the waiting register in the doorbell-write cycle is the reverse case.
+       The architecture withdraws it, but it did not wait when the halt acted
+       and no rule covers it. The rule that replaces a queued confirm by a
+       cancel uses the same instant, so the model and the design disagree on
+       counters 16, 17 and 23 in both cases.
+     - Medium
+     - The halt rules of the Interface Specification, section 7.5, now take
+       every trigger by where it stands in the halt's first cycle, the first
+       with ``s_axil_bvalid`` high. A trigger presented then has left and
+       gets a cancel, and one waiting then is withdrawn, also when it was
+       admitted in the cycle of the write. Section 12 gives both handshake
+       cycles.
+     - ``top.test_spec_halt``, with ``tready`` rising in the doorbell-write
+       cycle and an admission into the waiting register in that cycle.
+   * - 25
+     - A trigger is presented with ``tready`` low before the halt, and
+       ``tready`` stays low until ten cycles after it. The trigger must stay
+       presented, because a presented record is never withdrawn, yet the
+       interface specification says that from the halt's second cycle no
+       trigger record is presented. A decision admitted in the doorbell-write
+       cycle and presented in the halt's first cycle does the same. A checker
+       assertion written from that sentence fires in every such case, and a
+       design built to it drops ``tvalid`` without a handshake.
+     - Medium
+     - The Interface Specification, section 7.5, now says that no trigger
+       record is newly presented from the cycle after the halt's first cycle
+       until ``eng_resume``.
+     - ``top.test_halt::test_halt_with_tready_low`` (passes), which must keep
+       passing with the assertion on trigger presentation while halted
+   * - 26
+     - The withdrawn trigger was admitted, so it is a trigger in the terms of
+       the interface specification (section 7.2), while section 7.4 gives
+       every trigger exactly one confirm or cancel. A scoreboard or checker
+       that pairs records with admissions reports one trigger without its
+       confirm or cancel after every withdrawal.
+     - Low
+     - The Interface Specification, section 7.4, now gives exactly one
+       confirm or cancel to every trigger that has left, and none to a
+       withdrawn trigger.
+     - ``top.test_halt::test_halt_withdraws_waiting_trigger`` with the
+       record-pairing check of the scoreboard
+   * - 27
+     - The halt's first cycle refuses a decision as halted, and decisions
+       offered in each of the next five cycles are refused the same way. The
+       withdrawal reaches counter 17 only in the cycle after the last of
+       them, later than the four-cycle rule of section 8.1 allows when it is
+       measured from the halt's first cycle. The specification gives no
+       bound. It also does not say whether a cycle that refuses a decision
+       for another reason, such as no group token right after
+       ``eng_resume``, counts as a cycle that refuses none.
+     - Low
+     - The Interface Specification, section 7.5, counts the withdrawal in
+       the first later cycle in which no decision is refused as halted, and
+       the four-cycle bound of section 8.1 runs from that cycle. Refusals for
+       other reasons do not hold it. Decisions are offered at most one per
+       cycle, so the delay ends with the first gap in the halted refusals.
+     - ``top.test_spec_halt``, with decisions offered in consecutive cycles
+       from the halt's first cycle on.

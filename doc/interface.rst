@@ -779,7 +779,8 @@ the same regulator as the decision, its token counts as already spent. The
 token count never goes below zero. A trigger has left once ``m_axis_tvalid``
 is asserted with it, and a waiting trigger has not yet left. The trigger
 counter (counter 16) counts at the handshake, and the cancel counter
-(counter 23) at the cancel's handshake.
+(counter 23) at the cancel's handshake. A waiting trigger that a halt
+withdraws is counted under halted (counter 17) only (section 7.5).
 
 7.3 Records
 -----------
@@ -831,9 +832,9 @@ A trigger record has strict priority over confirm and cancel records. A
 presented record is never withdrawn, so a trigger admitted while a confirm or
 cancel is presented and not taken waits behind that record. It is presented
 in the cycle after that record's handshake, ahead of every other queued
-confirm or cancel. Its frame's status resolves a waiting trigger in the same
-way as a trigger that has left (section 7.4), and its confirm or cancel
-follows it.
+confirm or cancel, unless a halt withdraws it first (section 7.5). Its frame's
+status can arrive while it waits, and its confirm or cancel follows it on the
+stream.
 
 7.4 Confirm and cancel
 ----------------------
@@ -843,8 +844,9 @@ decided and its decision admitted or refused, each trigger of the frame that
 has left gets a confirm if the frame is good or a cancel if it is bad. A
 frame's status is delivered after the decisions of all its messages, whatever
 their order, also when the FCS arrives long after the last of them. Confirm
-and cancel records leave in trigger order, and every trigger gets exactly one
-confirm or cancel.
+and cancel records leave in trigger order, and every trigger that has left
+gets exactly one confirm or cancel. A trigger withdrawn at a halt before it
+left gets none (section 7.5).
 
 Because decisions are taken out of message order, a trigger of the next frame
 can leave before the last trigger of the current one. The frame's status then
@@ -855,21 +857,44 @@ known.
 7.5 Halt
 --------
 
-``eng_halt`` acts at its doorbell write. From the next cycle no decision is
-admitted. That is the first cycle in which the doorbell's ``s_axil_bvalid`` is
-high, so a decision taken in the cycle before it can still be admitted, and
-one taken from that cycle on is counted as halted (section 7.2). A trigger
-already presented on the stream completes its handshake
-and then gets a cancel. A trigger waiting behind a presented confirm or cancel
-when the halt acts is presented after that record's handshake, completes its
-own handshake and then also gets a cancel. Every trigger that has left without
-its confirm or cancel gets a cancel, and nothing more is sent for it. These
-cancels are queued when the halt acts and do not wait for the status of their
-frames. A confirm that is queued but not yet presented on the stream when the
-halt acts is replaced by a cancel, while a confirm already presented completes
-its handshake unchanged. Tokens are not refunded. ``eng_resume`` reopens
-admission. An ``eng_halt`` while the engine is halted and an ``eng_resume``
-while it runs have no effect.
+``eng_halt`` acts at its doorbell write, which takes effect at the rising edge
+at which its ``s_axil_bvalid`` rises (section 8). The halt's first cycle is the
+first cycle in which that ``s_axil_bvalid`` is high, and the cycle before it is
+called the cycle of the write below. The AW and W handshakes of the doorbell
+come earlier. From the halt's first cycle no decision is admitted, so a
+decision taken in the cycle of the write can still be admitted, and one taken
+from the halt's first cycle on is counted as halted (section 7.2).
+
+The triggers outstanding in the halt's first cycle are treated by where they
+stand in that cycle.
+
+* A trigger presented on the stream (``m_axis_tvalid`` high with it) has left.
+  It stays presented until its handshake, as every presented record does, and
+  then gets a cancel.
+* A trigger waiting behind a presented confirm or cancel has not left, also
+  when it was admitted in the cycle of the write. It is withdrawn and never
+  presented, even when the record ahead of it completes its handshake in the
+  halt's first cycle. Its outstanding-table entry is freed without a record,
+  it takes no token, and no confirm or cancel is sent for it.
+* Every other trigger that has left without its confirm or cancel gets a
+  cancel, and nothing more is sent for it. These cancels are queued at once
+  and do not wait for the status of their frames.
+
+A confirm or cancel presented in the halt's first cycle completes its
+handshake unchanged, and every confirm queued behind it is replaced by a
+cancel. Tokens are not refunded. From the cycle after the halt's first cycle
+until ``eng_resume``, no trigger record is newly presented on the stream.
+
+A withdrawn trigger is counted once under halted (counter 17) and under
+neither counter 16 nor counter 23. The halted counter takes one event per
+cycle, so when a decision is also refused as halted in the halt's first
+cycle, the withdrawal is counted in the first later cycle in which no decision
+is refused as halted. The bound of section 8.1 then runs from that cycle.
+
+``eng_resume`` reopens admission from the first cycle in which its doorbell's
+``s_axil_bvalid`` is high. A trigger admitted after the resume waits for its
+own frame's status. An ``eng_halt`` while the engine is halted and an
+``eng_resume`` while it runs have no effect.
 
 8. Registers
 ============
@@ -2065,6 +2090,16 @@ The table gives the outcome wherever two requests can meet on one resource.
      - Halt wins. Triggers of the frame that have left get a cancel.
    * - Halt against a presented trigger
      - The trigger completes its handshake and gets a cancel.
+   * - Halt against a trigger waiting behind a presented confirm or cancel
+     - The waiting trigger is withdrawn and never presented, and gets no
+       confirm or cancel. The held record completes its handshake.
+   * - Halt against the handshake of the record a trigger waits behind, in
+       the halt's first cycle
+     - Halt wins. The record completes, and the waiting trigger is withdrawn.
+   * - Halt against the handshake of the record a trigger waits behind, in
+       the cycle of the doorbell write
+     - The trigger is presented in the halt's first cycle, so it has left. It
+       completes its handshake and gets a cancel.
    * - ``reg_set`` against a presented trigger
      - The trigger completes, its token is taken at the handshake, and the
        count stays at zero or above.

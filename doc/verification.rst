@@ -546,11 +546,21 @@ are listed in the table, with the hits of each test in parentheses.
      - ``trg.test_trg::test_confirm_held`` (1),
        ``test_waiting_ahead_of_confirms`` (1),
        ``test_offers_behind_waiting_trigger`` (1),
-       ``test_halt_with_waiting_trigger`` (1),
+       ``test_halt_at_held_handshake`` (1),
        ``top.test_regulators::test_trigger_behind_held_confirm`` (1)
    * - ``c_trg_halt_trigger_waiting``
-     - Halt rises while a trigger waits behind a held confirm or cancel
-     - ``trg.test_trg::test_halt_with_waiting_trigger`` (1)
+     - Halt rises while a trigger waits behind a held confirm or cancel, which
+       withdraws it (section 7.5)
+     - ``trg.test_trg::test_halt_with_waiting_trigger`` (3),
+       ``test_halt_at_held_handshake`` (1),
+       ``test_halt_waiting_trigger_resolved`` (1),
+       ``test_resume_after_withdrawal`` (1),
+       ``test_withdrawal_counted_once`` (3). At the top level the setup
+       checks of ``top.test_halt::test_halt_withdraws_waiting_trigger``,
+       ``test_halt_in_cycle_of_held_handshake``,
+       ``test_resume_after_withdrawn_trigger`` and of four tests of
+       ``top.test_spec_halt`` require a waiting trigger at the halt, and
+       their hit counts were not taken
    * - ``c_rx_end_other_control``
      - A frame ends at a control character that is not ``/T/``, not ``/E/``
        and not a ``/S/`` in lane 0 or 4 (for example ``/I/``)

@@ -120,6 +120,15 @@ def message_counts(messages):
     return expected
 
 
+def offered(messages):
+    """Buy and sell decisions offered for admission, or None when a message
+    was cut, refused or aborted, because its offer then depends on timing."""
+    if any(message.aborted or message.refused or message.uncertain for message in messages):
+        return None
+    return sum(1 for message in messages
+               if message.decision != DEC_NONE and not (message.no_model or message.unknown))
+
+
 def stream_counts(records):
     counts = {16: 0, 23: 0, p.OFG_STAT_CONFIRM: 0}
     for record in records:

@@ -38,6 +38,7 @@ class Entry:
     sent: bool = False
     outcome: int = None
     presented: bool = False
+    withdrawn: bool = False
 
 
 class TriggerUnit:
@@ -48,6 +49,7 @@ class TriggerUnit:
     waits behind it. A resolved confirm or cancel can be presented from the
     next cycle, which is earlier than the design's table read, so a test
     compares cycles only where that latency does not decide the outcome.
+    The first step after halt() is the halt's first cycle.
     """
 
     def __init__(self, buckets=None):
@@ -56,21 +58,34 @@ class TriggerUnit:
         self.waiting = None
         self.entries = []
         self.halted = False
+        self.halt_acting = False
+        self.withdrawn = []
+        self.uncounted = 0
         self.counts = Counter()
+        self.events = []
         self.stream = []
         self.cycle = 0
 
     # commands ---------------------------------------------------------------
     def halt(self):
-        """eng_halt: admission closes from the next cycle, and every trigger
-        without a presented confirm or cancel gets a cancel."""
+        """eng_halt: admission closes from the next cycle, which is the halt's
+        first, and a waiting trigger is withdrawn there. Every trigger without
+        a presented confirm or cancel gets a cancel."""
+        if self.halted:
+            return
         self.halted = True
+        self.halt_acting = True
         for entry in self.entries:
             if not entry.presented:
                 entry.outcome = CANCEL
 
     def resume(self):
         self.halted = False
+        self.halt_acting = False
+
+    def _count(self, counter, number=1):
+        self.counts[counter] += number
+        self.events += [(self.cycle, counter)] * number
 
     # one cycle --------------------------------------------------------------
     def _owed(self, index):
@@ -101,6 +116,8 @@ class TriggerUnit:
 
     def _next_close(self):
         for entry in self.entries:
+            if entry.withdrawn:
+                continue
             if not entry.presented:
                 if entry.sent and entry.outcome is not None:
                     return entry
@@ -121,7 +138,25 @@ class TriggerUnit:
                 admitted = Entry(offer)
                 self.entries.append(admitted)
             else:
-                self.counts[reason] += 1
+                self._count(reason)
+
+        # a withdrawn entry is freed in the cycle after the halt's first
+        self.entries = [entry for entry in self.entries if not entry.withdrawn]
+
+        # halt's first cycle
+        if self.halt_acting:
+            self.halt_acting = False
+            if self.waiting is not None:
+                self.waiting.withdrawn = True
+                self.withdrawn.append((self.cycle, self.waiting.offer.key))
+                self.waiting = None
+                self.uncounted += 1
+
+        # A withdrawal is counted in the first cycle from the halt's first
+        # that refuses no decision.
+        if self.uncounted and reason is None:
+            self._count(HALTED, self.uncounted)
+            self.uncounted = 0
 
         # regulators refill on the count at the start of the cycle
         for bucket in self.buckets.values():
@@ -134,11 +169,11 @@ class TriggerUnit:
                 entry.sent = True
                 self.buckets[entry.offer.group].take()
                 self.buckets[GLOBAL_REGULATOR].take()
-                self.counts[SENT] += 1
+                self._count(SENT)
             else:
                 self.entries.remove(entry)
                 if kind == CANCEL:
-                    self.counts[CANCELS] += 1
+                    self._count(CANCELS)
             self.presented = None
 
         if frame_end is not None and not self.halted:

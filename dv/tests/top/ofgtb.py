@@ -65,6 +65,8 @@ class Testbench:
         self.log = logging.getLogger("cocotb.tb")
         self.rng = random.Random(seed)
         self.cycle = 0
+        self.bvalid_seen = 0
+        self.bvalid_rise = None
         self.tod = tod_at(0)
         self.tag = 0
         self.statuses = {}
@@ -131,6 +133,12 @@ class Testbench:
                 self.valid_since = None
                 self.records.append(record)
                 self._record_seen(record)
+
+            # the halt acts from the first cycle of its doorbell's bvalid
+            bvalid = int(dut.s_axil_bvalid.value) if dut.s_axil_bvalid.value.is_resolvable else 0
+            if bvalid and not self.bvalid_seen:
+                self.bvalid_rise = self.cycle
+            self.bvalid_seen = bvalid
 
             self.tod = tod_at(self.cycle)
             dut.tod_ns.value = self.tod
@@ -358,13 +366,13 @@ class Testbench:
         """eng_halt; it writes no status word and acts at the doorbell."""
         self.model.halt()
         response = await self.doorbell(host.eng_halt(self.next_tag()))
-        self.board.halted(self.cycle)
+        self.board.halted(self.bvalid_rise)
         return response
 
     async def resume(self):
         self.model.resume()
         response = await self.doorbell(host.eng_resume(self.next_tag()))
-        self.board.resumed(self.cycle)
+        self.board.resumed(self.bvalid_rise)
         return response
 
     # ========================================================================

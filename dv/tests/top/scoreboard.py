@@ -10,7 +10,9 @@ from ofgmodel.regulator import window_violations
 from ofgmodel.stats import early_bounds
 
 STAMP_MASK = (1 << p.OFG_STAMP_W) - 1
-HALT_SLACK = 2
+# A trigger presented in the halt's first cycle was loaded before the halt
+# acted, and none may be newly presented after it.
+HALT_SLACK = 0
 
 
 def _signed(value, width):
@@ -78,7 +80,6 @@ class Scoreboard:
     resume_cycle: int = None
     last_index: int = -1
     last_closed: int = -1
-    previous: Record = None
     confirms: int = 0
     cancels: int = 0
 
@@ -103,7 +104,6 @@ class Scoreboard:
         self.closed_frames.clear()
         self.last_index = -1
         self.last_closed = -1
-        self.previous = None
         self.halt_cycle = None
         self.resume_cycle = None
 
@@ -124,18 +124,6 @@ class Scoreboard:
             return False
         return cycle > self.halt_cycle + HALT_SLACK
 
-    def _waited(self, record):
-        """A trigger admitted before the halt behind a confirm or cancel that
-        tready held across the halt leaves right after that record."""
-        held = self.previous
-        if self.halt_cycle is None or held is None or held.kind == p.OFG_REC_TRIGGER:
-            return False
-        if self.resume_cycle is not None and held.ready_cycle > self.resume_cycle:
-            return False
-        return (held.valid_cycle <= self.halt_cycle + HALT_SLACK
-                and held.ready_cycle >= self.halt_cycle
-                and record.valid_cycle == held.ready_cycle + 1)
-
     # observed side -----------------------------------------------------------
     def record(self, record):
         if record.kind == p.OFG_REC_TRIGGER:
@@ -144,7 +132,6 @@ class Scoreboard:
             self._close(record)
         else:
             self.error(f"record of unknown kind: {record}")
-        self.previous = record
 
     def _trigger(self, record):
         message = self.messages.get(record.key)
@@ -171,10 +158,9 @@ class Scoreboard:
         if record.stamp in self.closed_frames:
             self.error(f"trigger after a confirm or cancel of its frame: {record}")
         self.last_index = max(self.last_index, message.order)
-        waited = self._waited(record)
-        if self._halt_active(record.valid_cycle) and not waited:
+        if self._halt_active(record.valid_cycle):
             self.error(f"trigger presented after eng_halt at cycle {self.halt_cycle}: {record}")
-        if self.halt_cycle is not None and (self.resume_cycle is None or waited):
+        if self.halt_cycle is not None and self.resume_cycle is None:
             self.triggers[record.key].halted = True
         self.handshakes.setdefault(("group", message.group), []).append(record.ready_cycle)
         self.handshakes.setdefault(("global", 64), []).append(record.ready_cycle)
@@ -212,10 +198,10 @@ class Scoreboard:
             self.error(f"{record} out of trigger order")
         self.last_closed = max(self.last_closed, entry.order)
         if entry.halted:
-            # a confirm queued before the halt is kept, which needs the frame ended by then
+            # only a confirm presented by the halt's first cycle is kept
             wanted = p.OFG_REC_CANCEL
             if record.kind == p.OFG_REC_CONFIRM and frame is not None and frame.ok \
-                    and timing.end_cycle <= self.halt_cycle:
+                    and record.valid_cycle <= self.halt_cycle:
                 wanted = p.OFG_REC_CONFIRM
         else:
             wanted = p.OFG_REC_CONFIRM if frame is not None and frame.ok else p.OFG_REC_CANCEL
@@ -239,6 +225,18 @@ class Scoreboard:
                 if message.candidate and not message.uncertain and message.key not in self.triggers:
                     self.error(f"no trigger for candidate message seq={message.seq:#x} "
                                f"stamp={message.stamp:#x} score={message.score}")
+
+    def check_stage(self, what, records, unit, delta):
+        """Records and counters 16, 17 and 23 against a trigger unit model
+        stepped through the same phases."""
+        seen = [(record.kind, record.key) for record in records]
+        expected = unit.records()
+        if seen != expected:
+            self.error(f"{what}: records {seen}, model {expected}")
+        for counter in (p.OFG_STAT_TRIGGER, p.OFG_STAT_SUP_HALTED, p.OFG_STAT_CANCEL):
+            if delta[counter] != unit.counts[counter]:
+                self.error(f"{what}: counter {counter} rose by {delta[counter]}, model "
+                           f"{unit.counts[counter]}")
 
     def check_regulator(self, name, index, sigma, num, den):
         cycles = sorted(self.handshakes.get((name, index), []))

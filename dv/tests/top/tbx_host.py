@@ -253,6 +253,8 @@ def frame_summary(tb):
 # Counters against the model at the end of a test
 # ----------------------------------------------------------------------------
 ALL_COUNTERS = range(p.OFG_STAT_USED)
+OTHER_OUTCOMES = (p.OFG_STAT_TRIGGER, p.OFG_STAT_SUP_DISABLED, p.OFG_STAT_SUP_GROUP,
+                  p.OFG_STAT_SUP_GLOBAL, p.OFG_STAT_SUP_BUSY, p.OFG_STAT_SUP_TABLE)
 
 
 async def check_counters(tb):
@@ -270,6 +272,15 @@ async def check_counters(tb):
         expected.update(stats.message_counts(tb.board.order))
     expected.update(stats.stream_counts(tb.records))
     expected[p.OFG_STAT_EPOCH] = stats.exact(len(tb.model.switches))
+
+    # After a halt every offer is sent, withdrawn or refused, and counter 17
+    # takes what the others leave. Canary decisions are left out of the
+    # retire stream, so a test that ran one is not checked.
+    offers = stats.offered(tb.board.order) if seen[6] == 0 else None
+    canaries = any(op == p.OFG_OP_MDL_CANARY for _tag, op, _response in tb.rung)
+    if tb.board.halt_cycle is not None and offers is not None and not canaries:
+        others = sum(seen[index] for index in OTHER_OUTCOMES)
+        expected[p.OFG_STAT_SUP_HALTED] = stats.exact(offers - others)
     for line in stats.compare(expected, seen):
         tb.board.error(line)
     return seen

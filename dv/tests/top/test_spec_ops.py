@@ -173,11 +173,11 @@ async def test_trigger_waiting_behind_held_confirm(dut):
     """tready is held low once two triggers of a long frame have left, so the
     first confirm is presented and held. A buy of the next frame then waits
     behind it and the buy after that is refused as output busy. First the
-    waiting trigger's frame is bad and no halt comes, then the same again
-    with eng_halt while the trigger waits. The waiting trigger is presented
-    in the cycle after the held confirm's handshake, the presented confirm
-    completes unchanged, and with the halt the queued confirm becomes a
-    cancel and the waiting trigger gets a cancel after it has left. Last, a
+    waiting trigger's frame is bad and no halt comes, and the waiting trigger
+    is presented in the cycle after the held confirm's handshake. Then the
+    same again with eng_halt while the trigger waits: the presented confirm
+    completes unchanged, the queued confirm becomes a cancel, and the waiting
+    trigger is withdrawn, never presented and counted as halted. Last, a
     trigger held by tready past its good frame's end gets a cancel when the
     halt comes before its handshake."""
     tb = Testbench(dut, seed=5101, strict=False, watchdog=200_000)
@@ -240,17 +240,31 @@ async def test_trigger_waiting_behind_held_confirm(dut):
                     f"confirm taken in {records[2].ready_cycle}"]
         return []
 
+    def withdrawn_faults(what, records, base):
+        """Both triggers of the long frame, its first confirm and the second
+        one's cancel, with nothing for the withdrawn trigger."""
+        seen = [(record.kind, record.seq - base) for record in records]
+        leading = [offset for kind, offset in seen[:2]]
+        wanted = None
+        if sorted(leading) == [0, 1]:
+            wanted = [(TRIGGER, leading[0]), (TRIGGER, leading[1]), (CONFIRM, leading[0]),
+                      (CANCEL, leading[1])]
+        if seen != wanted:
+            return [f"{what}: records (kind, seq offset) {seen}, expected two triggers of "
+                    f"offsets 0 and 1, the first one's confirm and the second one's cancel"]
+        return []
+
     # no halt: the waiting trigger's own frame is bad
     base, records, delta = await round_trip(halt=False)
     wrong += order_faults("bad frame behind the held confirm", records, base, (CONFIRM, CANCEL))
     expect_counts(wrong, delta, "bad frame behind the held confirm", triggers=3, busy=1,
                   confirms=2, cancels=1)
 
-    # eng_halt while the trigger waits
+    # eng_halt while the trigger waits, and one buy after the halt
     base, records, delta = await round_trip(halt=True)
-    wrong += order_faults("halt while a trigger waits", records, base, (CANCEL, CANCEL))
-    expect_counts(wrong, delta, "halt while a trigger waits", triggers=3, busy=1, halted=1,
-                  confirms=1, cancels=2)
+    wrong += withdrawn_faults("halt while a trigger waits", records, base)
+    expect_counts(wrong, delta, "halt while a trigger waits", triggers=2, busy=1, halted=2,
+                  confirms=1, cancels=1)
     engine, _resp = await tb.read(ENGINE)
     if not engine & 1:
         wrong.append(f"ENGINE {engine:#x} without the halted bit")
