@@ -622,20 +622,20 @@ gives the run time and peak memory recorded for the layout of each unit.
      - Not recorded
      - Not recorded
    * - ofg_mdl
-     - None
-     - None
-     - No complete run
-     - Not recorded
+     - 3317cb2
+     - 6
+     - 202 min, 146 of them in the routing step
+     - 16.8 GB in detailed routing
    * - ofg_csr
      - 94ad3db
      - 5
      - 93 min
      - 14.3 GB in detailed routing
 
-ofg_trg ran beside a CI run and a gate-level build. ofg_msg and ofg_mdl need
-333 mm and 367 mm of global-route wire against 186 mm for ofg_trg, so each is
-expected to take about two hours on six cores and 14 to 17 GB in detailed
-routing.
+ofg_trg ran beside a CI run and a gate-level build, and ofg_mdl beside a CI
+run that took about two of the eight cores. ofg_msg needs 333 mm of
+global-route wire against 367 mm for ofg_mdl, so it is expected to need about
+as much time and memory.
 
 3. Gate-level simulation
 ========================

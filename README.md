@@ -23,13 +23,15 @@ one 390.625 MHz clock and targets ASAP7.
 
 This is a pre-release with every feature of the requirements built. It
 becomes release 1.0 when every unit has passed `make pnr` or has its miss
-listed in `dv/known_issues.txt` after two attempts. ofg_rx, ofg_ist, ofg_acc
-and ofg_log pass `make pnr` on their current RTL. ofg_trg passed on commit
-9e4ce64, and its RTL has changed since, because a waiting trigger is now
-withdrawn at a halt. ofg_csr passed on commit 94ad3db and has changed since.
-The first attempt on ofg_fsb missed, the ofg_cmp run was stopped in detailed
-routing, and ofg_msg and ofg_mdl have not been laid out. The other results
-were measured on the design RTL of commit 9e4ce64, before the ofg_trg change.
+listed in `dv/known_issues.txt` after two attempts. ofg_rx, ofg_ist, ofg_acc,
+ofg_log and ofg_mdl pass `make pnr` on their current RTL. ofg_trg passed on
+commit 9e4ce64 and must be laid out again, because a halt now withdraws a
+trigger that waits behind a held confirm or cancel. ofg_csr passed on commit
+94ad3db and has changed since. The first attempt on ofg_fsb missed, the ofg_cmp
+run was stopped in detailed routing, and ofg_msg has not been laid out. The
+design RTL of commit c4581b6 is that of 9e4ce64 apart from ofg_trg, and
+`make ci` passes on it. Synthesis, swap, model and gate-level figures were
+measured before the ofg_trg change.
 
 ## Features
 
@@ -82,7 +84,7 @@ listed below with what it needs.
 | `make swap` | top.test_swap_safety with 1,000 commits (`make test` runs 40), outside CI, about 7 minutes | as `make test` |
 | `make model` | the four Murphi models of the bank protocol, outside CI (under five minutes each) | rumur, which `.ci/run` does not install, and a C compiler |
 | `make synth` | full-size synthesis and slow-corner timing (`SYNTH_TOP` for one unit), outside CI | Yosys with the slang frontend, OpenSTA, the ASAP7 platform of OpenROAD-flow-scripts under `FLOW_HOME`, 12.7 GB free, 49 minutes |
-| `make pnr` | the OpenROAD flow unit by unit (`PNR_UNITS`, `OFG_PARAMS`, `NUM_CORES`), outside CI | OpenROAD-flow-scripts, 5.2 to 23.2 GB (ofg_ist, with swap) and 19 to 156 minutes per unit |
+| `make pnr` | the OpenROAD flow unit by unit (`PNR_UNITS`, `OFG_PARAMS`, `NUM_CORES`), outside CI | OpenROAD-flow-scripts, 5.2 to 23.2 GB (ofg_ist, with swap) and 19 to 202 minutes per unit |
 | `make gls` | unit netlist reset checks and top.test_smoke at gate level, outside CI | the `make synth` tools, Icarus 13, Verilator, 5.4 GB and 27 minutes for the smoke build |
 
 ## Measured results
@@ -92,38 +94,35 @@ The table gives every target of the requirements, measured on Verilator
 carries the last byte of the last feature the decision needed to the cycle in
 which the trigger's `tvalid` rises. The latency, throughput and score tests
 fail when their target is missed, so the targets held in the CI run of
-commit d73975d. The worst figures are those printed on the commit named first.
+commit c4581b6. The worst figures are those printed on the commit named first.
 
 | Target | Requirement | Measured | Commit | Make target |
 | --- | --- | --- | --- | --- |
-| Latency, up to 32 trees | 16 cycles, when no feature drives more than 512 nodes | worst 15 over 80 random messages per shape, worst 16 with four 512-node features back to back (16 trees) | b440c0e, passed on d73975d | `make test` (top.test_latency) |
-| Latency, 64 or 128 trees | 20 cycles, when no feature drives more than 512 nodes | worst 18 over 80 random messages per shape, worst 19 with four 512-node features back to back (128 trees) | b440c0e, passed on d73975d | `make test` (top.test_latency) |
-| Throughput | full line rate of 32-byte messages in maximum-size datagrams under the largest profile, no drops | 4.55 to 4.56 cycles per message decided against 4.58 arriving, no datagram dropped, all four line-rate profiles | d28eaa2, passed on d73975d | `make test` (top.test_throughput) |
+| Latency, up to 32 trees | 16 cycles, when no feature drives more than 512 nodes | worst 15 over 80 random messages per shape, worst 16 with four 512-node features back to back (16 trees) | b440c0e, passed on c4581b6 | `make test` (top.test_latency) |
+| Latency, 64 or 128 trees | 20 cycles, when no feature drives more than 512 nodes | worst 18 over 80 random messages per shape, worst 19 with four 512-node features back to back (128 trees) | b440c0e, passed on c4581b6 | `make test` (top.test_latency) |
+| Throughput | full line rate of 32-byte messages in maximum-size datagrams under the largest profile, no drops | 4.55 to 4.56 cycles per message decided against 4.58 arriving, no datagram dropped, all four line-rate profiles | d28eaa2, passed on c4581b6 | `make test` (top.test_throughput) |
 | Swap safety | 1,000 commits under full load, no message under mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages, every trigger's epoch and score from the model under its bank, no datagram dropped, in 6 min 54 s | b4472b2 | `make swap` (top.test_swap_safety) |
-| Exactness | every score bit-exact against the model | bit-exact for all four shapes, and the model's scores equal those of onnxruntime's tree-ensemble regressor | d73975d | `make test` (top.test_eval_scores, top.test_smoke, model.test_onnx) |
-| Regulation | at most σ + ρt triggers in any t cycles over the regulator sweep | every setting of the sweep within its bound, with `tready` free and held low about a third of the cycles | d73975d | `make test` (top.test_regulators) |
-| Coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every unit met over 393 tests, lines 97.8% (trg) to 100%, branches 96.7% (msg) to 100%, 52 of 52 cover points of the Verification Plan, section 6 (Cover points) | d73975d | `make coverage` |
-| Formal | one epoch per message, early decisions that agree with the full score and at most σ + ρt triggers at two trees of depth 2, ordering and ownership at small sizes | 11 passed in 110 s, ten unbounded and the carry-save tree complete at 4 operands | d73975d | `make formal` |
-| Mutants | 30 one-line faults, half in control logic, every survivor caught or proved equivalent, at most two waived | 30 rows, 15 in control, all passed, M08 waived, M31 proved equivalent by eqy (not run in CI) and M37 by the proof fsb_mapped | d73975d | `make mutants` |
-| Lint and elaboration | Verilator -Wall and slang with every waiver given a reason, no unintended latch, loop, undriven or multiply driven net | passed | d73975d | `make lint`, `make elab` |
+| Exactness | every score bit-exact against the model | bit-exact for all four shapes, and the model's scores equal those of onnxruntime's tree-ensemble regressor | c4581b6 | `make test` (top.test_eval_scores, top.test_smoke, model.test_onnx) |
+| Regulation | at most σ + ρt triggers in any t cycles over the regulator sweep | every setting of the sweep within its bound, with `tready` free and held low about a third of the cycles | c4581b6 | `make test` (top.test_regulators) |
+| Coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every unit met over 413 tests, lines 97.9% (trg) to 100%, branches 96.7% (msg) to 100%, 52 of 52 cover points of the Verification Plan, section 6 (Cover points) | c4581b6 | `make coverage` |
+| Formal | one epoch per message, early decisions that agree with the full score and at most σ + ρt triggers at two trees of depth 2, ordering and ownership at small sizes | 11 passed, ten unbounded and the carry-save tree complete at 4 operands | c4581b6 | `make formal` |
+| Mutants | 30 one-line faults, half in control logic, every survivor caught or proved equivalent, at most two waived | 30 rows, 15 in control, all passed, M08 waived, M31 proved equivalent by eqy (not run in CI) and M37 by the proof fsb_mapped | c4581b6 | `make mutants` |
+| Lint and elaboration | Verilator -Wall and slang with every waiver given a reason, no unintended latch, loop, undriven or multiply driven net | passed | c4581b6 | `make lint`, `make elab` |
 | Bank protocol models | each model within five minutes, what it leaves out stated | four models pass, the largest 3,470,816 states in 166 s, their checks and omissions in the Interface Specification, section 11.5 (Protocol check) | b4472b2 | `make model` |
-| CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | clean clone, 500 passed, 0 failed in 48 min 44 s, test ended at 2,123 s, so both aims were missed, no run on an idle machine | d73975d | `make ci` |
+| CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | clean clone with an empty HOME, 520 passed, 0 failed in 108 min, test ended at 5,135 s, so both aims were missed, no run on an idle machine | c4581b6 | `make ci` |
 | Synthesis | the full-size design synthesized and timed at 390.625 MHz | no negative setup slack, worst +220.8 ps | b4472b2 | `make synth` |
-| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | four units pass on their current RTL, see the layout table | per unit | `make pnr` |
+| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | five units pass on their current RTL, see the layout table | per unit | `make pnr` |
 | Gate-level | a netlist passes one top-level test and leaves reset from X with every control output known | all ten unit reset checks and top.test_smoke pass, with ofg_cmp as RTL in the smoke test | 9e4ce64 | `make gls` |
 
-The CI run of commit d73975d started with cold builds on an 8-core machine on
-which the ofg_ist layout was in detailed routing.
+The CI run of commit c4581b6 started with cold builds on an 8-core machine on
+which the ofg_mdl layout was in detailed routing at 16 GB.
 
 ### Synthesis
 
-`make synth` synthesizes ofg_top at full size and times it at the slow corner
-(Implementation Notes, section 1 (Synthesis)). The full design holds 280
-macros in 433,532 µm², and the 16 comparator node-record arrays stay in flops
-as listed in `dv/known_issues.txt`. The table gives the figures of every unit
-on commit b4472b2, whose RTL is that of 9e4ce64. Worst setup is the lower
-slack of the paths inside the unit and the paths that enter it. Hold is
-reported only, because layout repairs it.
+The table gives the `make synth` figures of every unit on commit b4472b2
+(RTL of 9e4ce64), timed at the slow corner (Implementation Notes, section 1).
+Worst setup is the lower of the paths inside the unit and those entering it,
+and hold is reported only, because layout repairs it.
 
 | Unit | Size | Commit | Cells | Worst setup | Worst hold |
 | --- | --- | --- | --- | --- | --- |
@@ -141,14 +140,9 @@ reported only, because layout repairs it.
 
 ### Layout
 
-`make pnr` lays out each unit with the stock OpenROAD flow from one config and
-one SDC, with separate minimum and maximum delays on every port
-(Implementation Notes, section 2.1 (Flow and constraints)). ofg_msg and
-ofg_cmp are laid out at the reduced sizes in the table, and every other unit
-at full size, with the settings of Implementation Notes, section 2.2 (Unit
-settings). The table gives the figures of `make pnr PNR_UNITS=<unit>`, with WC
-the slow corner and BC the fast corner. The RTL of ofg_rx, ofg_ist, ofg_acc
-and ofg_log is unchanged between the commit named and the head.
+The table gives the figures of `make pnr PNR_UNITS=<unit>`, one config and
+one SDC for every unit, at the sizes and with the settings of Implementation
+Notes, sections 2.1 and 2.2. WC is the slow corner and BC the fast corner.
 
 | Unit | Size | Commit | Cells | Unrouted nets | Router DRC | Setup / hold WC | Setup / hold BC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -158,25 +152,20 @@ and ofg_log is unchanged between the commit named and the head.
 | ofg_fsb | full | 456b5d0 | | | | | | first attempt missed |
 | ofg_cmp | `GROUPS 1 LANES 4` | 9e4ce64 | | | | | | stopped in detailed routing |
 | ofg_acc | full | 97868bf | 22,547 | 0 | 0 | +68.0 / +53.0 ps | +622.5 / +15.8 ps | pass |
-| ofg_trg | full | 9e4ce64 | 33,924 | 0 | 0 | +301.3 / +52.1 ps | +1,052.0 / +9.0 ps | passed on 9e4ce64, RTL changed since |
+| ofg_trg | full | 9e4ce64 | 33,924 | 0 | 0 | +301.3 / +52.1 ps | +1,052.0 / +9.0 ps | passed on 9e4ce64, RTL changed since, not laid out again |
 | ofg_log | full | 42f2b00 | 6,517 | 0 | 0 | +538.3 / +13.9 ps | +807.9 / +10.4 ps | pass |
-| ofg_mdl | full | | | | | | | not laid out |
+| ofg_mdl | full | 3317cb2 | 48,184 | 0 | 0 | +332.9 / +40.6 ps | +711.7 / +22.8 ps | pass |
 | ofg_csr | full | 94ad3db | 38,651 | 0 | 0 | +573.1 / +22.1 ps | +869.8 / +19.5 ps | passed on 94ad3db, RTL changed since |
 
 ### Gate-level simulation
 
-`make gls` synthesizes each unit with the flow of `make synth` and simulates
-its netlist in Icarus with the ASAP7 cell models of the platform, starting
-from X. Every control output listed in `dv/gls/run_gls.py` must be known in
-each of the 5,000 cycles after reset is released, and ofg_cmp is checked at
-`GROUPS 2 LANES 8`.
-top.test_smoke runs in Verilator on ofg_top with the other nine units as
-netlists (351,549 cells) and ofg_cmp as RTL (Implementation Notes, section 3
-(Gate-level simulation)). The smoke model takes its cell functions from the
-ASAP7 Liberty files through Yosys, so it does not check unknown (X) values or
-the clear and preset priority of DFFASRHQNx1. The Icarus reset runs on the
-vendor cell models cover both, for reset only. The full-size ofg_cmp and
-ofg_top netlists have not been simulated.
+`make gls` starts every unit netlist from X in Icarus on the ASAP7 cell
+models and requires every control output known after reset (ofg_cmp at
+`GROUPS 2 LANES 8`). top.test_smoke runs in Verilator on ofg_top with nine
+unit netlists and ofg_cmp as RTL, with cell functions taken from the Liberty
+files through Yosys, so it checks neither unknown values nor the clear and
+preset priority of DFFASRHQNx1. The Icarus reset runs cover both, for reset
+only (Implementation Notes, section 3).
 
 ## Known issues
 
