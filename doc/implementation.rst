@@ -88,11 +88,11 @@ section of the tool output is missing or cannot be read. An array over
 flops while that id is listed in ``dv/known_issues.txt``, and is then
 reported without failing the run. The 16 comparator node-record arrays of
 64 × 92 bits are the only such case (``synth::cmp_record_arrays``), because
-every word is read in the same cycle.
+every word is read in the same cycle, which no macro of the platform offers.
 
-The full-design run on commit b4472b2 took 49 minutes with a peak of 12.7 GB,
-while a layout and test builds shared the machine. OpenSTA needs 12.7 GB of
-free memory for the full design.
+The full-design ``make synth`` run on commit b4472b2 took 49 minutes with a
+peak of 12.7 GB, while a layout and test builds shared the machine. OpenSTA
+needs 12.7 GB of free memory for the full design.
 
 The figures of that run are given per unit in the table. The RTL of commit
 b4472b2 is that of commit 9e4ce64. In the ``ofg_top`` row the setup figure
@@ -273,7 +273,7 @@ needed them, on commit 1a27008, whose RTL of these units is that of commit
      - Not recorded
      - +782.3 ps at the exit outputs
      - Not recorded
-     - ``make synth SYNTH_TOP=ofg_cmp``
+     - ``make synth SYNTH_TOP=ofg_cmp OFG_PARAMS="GROUPS 1 LANES 4"``
 
 The hold figure of ofg_trg alone is negative because the 101 write-data pins
 of its register files are wired straight from its inputs. Their minimum input
@@ -362,13 +362,13 @@ Against the bare clock, every input hold check would carry the whole insertion
 delay, about 100 ps at the fast corner and 180 ps at the slow one, and hold
 repair would fill it with buffers.
 
-Hold is repaired with a margin of 20 ps, so that the shifts of detailed
-routing leave the fast corner at or above zero. The routed clock wires to the
-macros can take more than 10 ps from a path that ends at a macro input, which
-needs 50 ps of hold. A margin of 5 ps left ofg_acc 7.0 ps short of hold at the
-fast corner at an address pin of a fakeram7_128x64, because detailed routing
-took about 12 ps of it. The layout of ofg_log on commit 42f2b00 was made with
-the margin of 5 ps.
+Hold is repaired with a margin of 20 ps, so that the shifts of detailed routing
+leave the fast corner at or above zero. The routed clock wires to the macros
+can take more than 10 ps from a path that ends at a macro input, which needs
+50 ps of hold. In ``make pnr`` on commit 859e67f, a margin of 5 ps left ofg_acc
+7.0 ps short of hold at the fast corner at an address pin of a fakeram7_128x64,
+because detailed routing took about 12 ps of it. The layout of ofg_log on
+commit 42f2b00 was made with the margin of 5 ps.
 
 A unit past 40,000 cells is laid out at a reduced size where its parameters
 allow one. ``syn/pnr.sh`` sets the sizes in the table unless ``OFG_PARAMS`` is
@@ -387,7 +387,8 @@ given. The full-size figures are those of ``make synth`` on commit b4472b2.
      - 114,825
    * - ofg_cmp
      - ``GROUPS 1 LANES 4`` (one group of four lanes)
-     - 37,665 in ``make synth SYNTH_TOP=ofg_cmp`` on commit 1a27008
+     - 37,665 in ``make synth SYNTH_TOP=ofg_cmp OFG_PARAMS="GROUPS 1 LANES 4"``
+       on commit 1a27008
      - 2,484,694
    * - ofg_ist
      - Full
@@ -399,10 +400,10 @@ given. The full-size figures are those of ``make synth`` on commit b4472b2.
      - 49,035
 
 ofg_ist and ofg_mdl have no size parameter and are laid out at full size.
-ofg_msg stays above 40,000 cells at its reduced size. Memory rules out the
-full sizes of ofg_msg and ofg_cmp. Detailed routing of ofg_ist, at 60,476
-cells, peaked at 23.2 GB, above the 23 GB of the machine, and the full ofg_msg
-and ofg_cmp are about two and forty times its size.
+ofg_msg stays above 40,000 cells at its reduced size. Memory rules out the full
+sizes of ofg_msg and ofg_cmp. Detailed routing of ofg_ist on commit b4472b2, at
+60,476 cells, peaked at 23.2 GB, above the 23 GB of the machine, and the full
+ofg_msg and ofg_cmp are about two and forty times its size.
 
 2.2 Unit settings
 -----------------
@@ -413,13 +414,14 @@ the tables below. ofg_mdl has no macro and needs no setting of its own.
 
 ofg_fsb has 5,431 pins and 56 register files, each with about 210 connected
 pins on one 33.6 µm edge. Its decision stream runs from input ports to output
-ports through logic and no register. At the defaults, global routing did not
-converge. 97 % of its overflow lay over the register files or within their
-2 µm halos, where cell rows are cut, and the 3,808 tie cells of the macro pins
-sat 28 µm from their pins on average. After clock-tree synthesis and repair
-the unit missed setup by 3.1 ps at the output ``fsb_trg_seq`` and hold by
-35.4 ps at read-address pins of the directory register files. The settings in
-the table answer these three misses.
+ports through logic and no register. In the first attempt, ``make pnr`` on
+commit 456b5d0 at the defaults, global routing did not converge. 97 % of its
+overflow lay over the register files or within their 2 µm halos, where cell
+rows are cut, and the 3,808 tie cells of the macro pins sat 28 µm from their
+pins on average. After clock-tree synthesis and repair the unit missed setup by
+3.1 ps at the output ``fsb_trg_seq`` and hold by 35.4 ps at read-address pins
+of the directory register files. The settings in the table answer these three
+misses.
 
 .. list-table::
    :header-rows: 1
@@ -468,12 +470,13 @@ puts on it. Each backed-out buffer resets the repair's count of inserted
 buffers, so one call ends after one or two passes however much hold is left
 elsewhere.
 
-ofg_ist has 156 register files (43,820 µm²) beside 7,731 µm² of cells after
-the flow's synthesis. At the defaults the macro placer took 36 minutes on
-them, raised its utilization to 0.80 and left 4 µm gaps between macro
-columns, where detailed placement found no legal site for tie cells and
-buffers. Its register files are therefore placed by a script, with the
-settings in the table.
+ofg_ist has 156 register files (43,820 µm²) beside 7,731 µm² of cells after the
+synthesis step of ``make pnr``. Its RTL has not changed since commit 3ddbf77.
+In the first attempt, on that commit at the defaults, the macro placer took
+36 minutes on them, raised its utilization to 0.80 and left 4 µm gaps between
+macro columns, where detailed placement found no legal site for tie cells and
+buffers. Its register files are therefore placed by a script, with the settings
+in the table.
 
 .. list-table::
    :header-rows: 1
@@ -502,12 +505,12 @@ column of both map ways, the six quantizer tables or sixteen rows of one
 slot-state tile column, so the write data and read multiplexers of its tiles
 stay in the rows between their pins.
 
-ofg_cmp at ``GROUPS 1 LANES 4`` has no macros, but it needs 1.8 times the
-global-route wire of ofg_trg for about the same cell area (339 mm against
-186 mm). At the defaults its cells filled 83 % of the core at a density of
-0.60, and the first pass of detailed routing left 19,834 violations, 9,498 of
-them M2 end-of-line keepouts at cell pins. It is therefore laid out with the
-settings in the table.
+ofg_cmp at ``GROUPS 1 LANES 4`` has no macros, but in ``make pnr`` on commit
+9e4ce64 it needed 1.8 times the global-route wire of ofg_trg for about the same
+cell area (339 mm against 186 mm). In that run at the defaults its cells filled
+83 % of the core at a density of 0.60, and the first pass of detailed routing
+left 19,834 violations, 9,498 of them M2 end-of-line keepouts at cell pins. It
+is therefore laid out with the settings in the table.
 
 .. list-table::
    :header-rows: 1
@@ -532,12 +535,17 @@ settings in the table.
      - M2 derated to 50 % and M3 to 40 %, which cuts their demand per µm² by
        27 % and 15 % in global routing and moves the longer wires to M4 and M5
 
+The pin densities and layer demand in the table compare that run with a
+second ``make pnr`` run with these settings on the same RTL, which was taken
+through global routing only.
+
 At its reduced size ofg_msg has ten register files (2,809 µm²), 5,946 µm² of
-cells and 750 pins after the flow's synthesis. Its outputs
-``msg_fsb_alloc_bank`` and ``msg_fsb_alloc_epoch`` are wired straight from
-``mdl_msg_bank`` and ``mdl_msg_epoch`` (17 bits), as 96 bits of ofg_fsb are.
-It keeps the default floorplan and macro placement and takes the two ofg_fsb
-settings in the table.
+cells and 750 pins after the synthesis step of ``make pnr`` on commit b4472b2.
+The figures below come from runs of that commit through placement and global
+routing. Its outputs ``msg_fsb_alloc_bank`` and ``msg_fsb_alloc_epoch`` are
+wired straight from ``mdl_msg_bank`` and ``mdl_msg_epoch`` (17 bits), as 96
+bits of ofg_fsb are. It keeps the default floorplan and macro placement and
+takes the two ofg_fsb settings in the table.
 
 .. list-table::
    :header-rows: 1
@@ -633,9 +641,14 @@ gives the run time and peak memory recorded for the layout of each unit.
      - 14.3 GB in detailed routing
 
 ofg_trg ran beside a CI run and a gate-level build, and ofg_mdl beside a CI
-run that took about two of the eight cores. ofg_msg needs 333 mm of
-global-route wire against 367 mm for ofg_mdl, so it is expected to need about
-as much time and memory.
+run that took about two of the eight cores. In global routing of ``make pnr``
+on commit b4472b2, ofg_msg needed 333 mm of wire against 367 mm for ofg_mdl,
+so a complete run of ofg_msg is expected to need about as much time and
+memory as ofg_mdl.
+
+The RTL of ofg_trg and ofg_csr has changed since the commits in the table,
+and ofg_msg, ofg_fsb and ofg_cmp have no complete run. These five units have
+therefore not passed ``make pnr`` on their current RTL.
 
 3. Gate-level simulation
 ========================
@@ -660,13 +673,14 @@ model, and the landing queue depth must be a power of two above eight. The
 test runs in Verilator, because Icarus cannot elaborate the comparator RTL (a
 constant function call in a generate scope index).
 
-Verilator inlines the 350,000 cell instances in a time that grows with about
-the square of the cell count, and a build with the ASAP7 cell models had not
-finished verilation after 59 minutes at 9.2 GB. The smoke model is therefore
-built from each unit netlist with its cells replaced by their functions from
-the Liberty files and flattened by Yosys. Every flop keeps its clock edge and
-its asynchronous clear or preset. The smoke build is the memory peak of the
-run, so it is verilated on one thread and compiled on two.
+Verilator inlines the cell instances of the nine unit netlists (351,549 on the
+RTL of commit 9e4ce64) in a time that grows with about the square of the cell
+count. A build of the netlists of commit 94ad3db with the ASAP7 cell models had
+not finished verilation after 59 minutes at 9.2 GB. The smoke model is
+therefore built from each unit netlist with its cells replaced by their
+functions from the Liberty files and flattened by Yosys. Every flop keeps its
+clock edge and its asynchronous clear or preset. The smoke build is the memory
+peak of the run, so it is verilated on one thread and compiled on two.
 
 The smoke test checks neither unknown (X) values, because Verilator is
 two-state, nor the priority of clear and preset in DFFASRHQNx1, whose Liberty
@@ -675,10 +689,11 @@ vendor cell models and start from X, so they cover both, but only through
 reset.
 
 ``dv/gls/run_gls.py --reuse`` keeps the netlists already in its build folder
-instead of synthesizing the units again. The last gate-level run, by that
-script of ``make gls``, used the RTL of commit 9e4ce64. It took the netlists of ofg_rx, ofg_ist and ofg_fsb through
-``--reuse`` from a run on commit 179d4d2, whose RTL of these three units is
-the same, and synthesized the other seven units again. All ten reset checks
-passed. The smoke build took 27 minutes with a peak of 5.4 GB beside a layout
-and a CI run, and ``test_smoke`` passed in 24 seconds. The full-size ofg_cmp
-and ``ofg_top`` netlists (2.5 and 2.8 million cells) have not been simulated.
+instead of synthesizing the units again. The last gate-level run was made by
+this script of ``make gls`` with ``--reuse``, on the RTL of commit 9e4ce64. It
+took the netlists of ofg_rx, ofg_ist and ofg_fsb from a run on commit 179d4d2,
+whose RTL of these three units is the same, and synthesized the other seven
+units again. All ten reset checks passed. The smoke build took 27 minutes with
+a peak of 5.4 GB beside a layout and a CI run, and ``test_smoke`` passed in
+24 seconds. The full-size ofg_cmp and ``ofg_top`` netlists (2.5 and 2.8 million
+cells) have not been simulated.

@@ -5,7 +5,7 @@ offing-gbdt Verification Plan
 1. Testbench
 ============
 
-offing-gbdt is verified in simulation with cocotb on Verilator. The
+offing-gbdt is tested in simulation with cocotb on Verilator. The
 top-level testbench drives ``ofg_top`` through its own ports only: XGMII
 frames from cocotbext-eth, the AXI4-Lite command port, an AXI4 memory model
 that holds profile images, canary vectors and the decision log ring, and an
@@ -16,10 +16,10 @@ admission and epochs. A scoreboard compares every trigger, confirm and cancel
 record with the model.
 
 The receive, comparator, leaf and bound, instrument-state and trigger units
-also have testbenches of their own for cases that the ports of ``ofg_top`` cannot reach
-in a short test. Every unit carries a bound checker with concurrent
-assertions on its handshakes, queues and invariants, and assertions are on in
-every simulation.
+also have testbenches of their own for cases that the ports of ``ofg_top``
+cannot reach in a short test. Every unit carries a bound checker with
+concurrent assertions on its handshakes, queues and invariants, and assertions
+are on in every simulation.
 
 Every simulation builds the RAM wrappers with ``OFG_SYN_MACROS``, so the
 memories are tiled from macros exactly as synthesis tiles them, and the macro
@@ -53,12 +53,12 @@ The suites are given in the table. ``make test`` runs all of them.
      - Python
      - Reference model against onnxruntime, register header
 
-The ``test_spec_*`` modules of the top suite are written from the interface
-specification and the top-level ports alone, without the RTL. Each takes the
-rules of one part of the specification (receive path, instrument state,
-evaluation, triggers, registers, counters, interrupts and the log, commands
-and model banks) that the other tests do not check, with the values the
-specification gives at their limits.
+The ``test_spec_*`` modules of the top suite take their expected behaviour
+from the Interface Specification. Each checks the rules of one part of it
+(receive path, instrument state, evaluation, triggers, registers, counters,
+interrupts and the log, commands and model banks) that the other tests do not
+check, with the values the specification gives at their limits. The top-level
+build makes only the ports of ``ofg_top`` visible to the tests.
 
 The cycle figures of the specification for field, constant and derived
 feature landing, tree exits, trigger offer and admission, the outstanding
@@ -94,8 +94,8 @@ the records involved. The table gives where each is checked.
 ==========
 
 The key map is checked against the reference model, which places, updates,
-moves and removes keys exactly as the interface specification describes
-(section 5.1). Every status of ``inst_map`` and ``inst_unmap`` is compared with
+moves and removes keys exactly as the Interface Specification, section 5.1,
+describes. Every status of ``inst_map`` and ``inst_unmap`` is compared with
 the model's code and whole detail byte, and every message's map result and
 derived values are compared with the model's lookup and slot state. Crowded
 buckets are built by a sequence of ordinary map edits from the model, which
@@ -198,24 +198,28 @@ The key map tests are listed in the table.
      - Resident order, lowest free entry, detail byte, slot state kept, and
        the crowd sequences
 
-The capacity figure of the interface specification (section 5.1) is measured
+The capacity figure of the Interface Specification, section 5.1, is measured
 in the model by ``dv/unit/ist/map_capacity.py``, which inserts sets of 4,096
 random keys into an empty map and counts refusals and moves per set.
 
 A map edit takes only cycles that message lookups leave free, and an
 ``inst_map`` also waits for every message that found its slot and still owes
-a derived beat or an update (interface specification, section 5.1). In the
-move tests of ``ist.test_ist``, messages short enough to bring a key in every
-cycle held a move for 187 and 386 cycles, and back-to-back 32-byte messages
-left a move 8 to 17 cycles long. The ist move and edit tests gave the same
-command-to-status times with the wait for owed beats and updates as without
-it.
+a derived beat or an update (Interface Specification, section 5.1). In
+``ist.test_ist::test_move_lookups_line_rate``, run by ``make test`` on commit
+05b893b, messages short enough to bring a key in every cycle held the status
+of a move for 187 and 386 cycles after the command, and at the pace of
+32-byte messages the status came 13 cycles after the command in both rounds.
+The ist move and edit tests gave the same command-to-status times with the
+wait for owed beats and updates as without it.
 
 The bound of 40 cycles for a move at the pace of 32-byte messages is derived
 in the specification from the per-message map reads and issue slots, for the
 steady state, and is not proved. ``ist.test_ist::test_move_lookups_line_rate``
-and ``top.test_ist_move::test_moving_key_at_line_rate`` check it, and the
-unit and top-level tests measured at most 17 cycles.
+requires the status of such a move within 48 cycles of the command, which
+allows the edit's own read and up to one message time before the move's first
+read. ``top.test_ist_move::test_moving_key_at_line_rate`` runs a move under
+back-to-back datagrams and checks the map results and records, but not the
+bound.
 
 4. Canary stop
 ==============
@@ -232,9 +236,9 @@ registers and the bank's canary flag are compared after every canary. Every
 test ends by reading the status FIFO empty, and checks that each credited
 doorbell returned exactly one status word and that all 16 credits are free.
 
-The cycle of a canary's last comparison is not seen at the ports. An
-unstopped run gives the irq rise of its status word, and with the offset of
-the interface specification and the delay of a cause (up to four cycles) the
+The cycle of a canary's last comparison is not seen at the ports. An unstopped
+run gives the irq rise of its status word, and with the offset of the Interface
+Specification, section 11.4, and the delay of a cause (up to four cycles) the
 last comparison lies in a window of five cycles. A sweep of the stop over the
 window and one cycle either side must show a single flip from STOPPED to the
 kept result, and the flip is taken as the last comparison.
@@ -294,13 +298,17 @@ The canary stop tests are listed in the table.
      - Urgent count, stop outcomes, detail byte, and one status per command
        over random queues
 
-The Murphi drafts of the interface specification (section 11.5) map onto
-these tests. The held queue and the refused rollback that did not stop the
-canary are covered by the first and fifth, the canary that ran with an
-urgent command queued by the sixth, the status written at the stop by the
-last, the comparisons counted after the stop by the stop at c - 1, and the
-status written before the read ended by the seventh. The canary stop has no
-cover point of its own.
+Each failed draft of the canary stop in the Interface Specification, section
+11.5, has a test that runs its case. The queue that held an urgent command
+behind a running canary is run by ``test_rollback_stops_canary_under_traffic``,
+the rollback that did not stop the canary when refused by
+``test_refused_rollback_stops_canary``, and the canary that ran with an urgent
+command queued by ``test_canary_behind_and_ahead_of_urgent``. The status
+written at the stop is run by ``test_stop_mid_vector_then_load``, the
+comparisons counted after the stop by the stop at c - 1 of
+``test_stop_at_last_comparison``, and the status written before the read
+ended by ``test_stopped_reads_then_canary``. The canary stop has no cover
+point of its own.
 
 5. Coverage
 ===========
@@ -329,11 +337,11 @@ is listed in ``dv/known_issues.txt`` (as ``coverage::<unit>`` or
 --------------
 
 Exclusions are kept in ``dv/coverage/exclusions.tsv``, one per line with the
-file, the text of the source line, the kind of point (the whole file, the
-line, or one named branch) and the reason. Code is excluded only when it
+file, the text of the source line, the kind of point (the whole file, the line,
+a function, or one named branch) and the reason. Code is excluded only when it
 cannot be reached by construction. Code that the tests do not reach stays in
-the figures. An exclusion that matches no coverage point fails the run, so
-one that has gone stale after an edit is noticed.
+the figures. An exclusion that matches no coverage point fails the run, so one
+that has gone stale after an edit is noticed.
 
 5.3 Running
 -----------
@@ -528,11 +536,11 @@ addresses while it holds its read data, and a held log write channel.
 
 The points of one unit's own behaviour are declared in its bound checker, so
 the unit testbench reaches them as well as the top level. They cover the frame
-ends and the datagram check order of the receive path (interface
-specification, section 4.1), the wait of an ``inst_map`` behind messages on its
-slot (section 5.1), the trigger that waits behind a held confirm or cancel
-(sections 7.2, 7.3 and 7.5) and the log ring indices (section 8.3). The points
-are listed in the table, with the hits of each test in parentheses.
+ends and the datagram check order of the receive path (Interface Specification,
+section 4.1), the wait of an ``inst_map`` behind messages on its slot (section
+5.1), the trigger that waits behind a held confirm or cancel (sections 7.2, 7.3
+and 7.5) and the log ring indices (section 8.3). The points are listed in the
+table, with the hits of each test in parentheses.
 
 .. list-table::
    :header-rows: 1
@@ -550,7 +558,7 @@ are listed in the table, with the hits of each test in parentheses.
        ``top.test_regulators::test_trigger_behind_held_confirm`` (1)
    * - ``c_trg_halt_trigger_waiting``
      - Halt rises while a trigger waits behind a held confirm or cancel, which
-       withdraws it (section 7.5)
+       withdraws it (Interface Specification, section 7.5)
      - ``trg.test_trg::test_halt_with_waiting_trigger`` (3),
        ``test_halt_at_held_handshake`` (1),
        ``test_halt_waiting_trigger_resolved`` (1),
@@ -754,8 +762,8 @@ be taken with or without the early bit. A derived feature is counted as
 landing in the item of its key or price field, and the exits of a later item
 as later cycles.
 
-The design follows the cycle rules of the interface specification (sections
-5.3, 6.2 and 6.3). Derived features land three cycles after their source
+The design follows the cycle rules of the Interface Specification, sections
+5.3, 6.2 and 6.3. Derived features land three cycles after their source
 field, a group exits one tree per leaf memory per cycle, and exits follow no
 data-item order. The check is therefore looser and stricter than these rules
 in two cases:

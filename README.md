@@ -60,32 +60,33 @@ requirements ask, because every record a landing covers is compared in the
 next cycle and every record is therefore read in every cycle.
 
 Ports and registers are specified in the Interface Specification and the
-units are described in the Microarchitecture. The review findings and their
-tests are kept in the Design Review Findings, and the test plan in the
-Verification Plan. Software sees the block through `sw/ofg_regs.h`.
+units are described in the Microarchitecture. The Verification Plan, the
+Implementation Notes and the Design Review Findings give the tests, the
+synthesis and layout set-up and the review table. Software sees the block
+through `sw/ofg_regs.h`.
 
 ## Running the tests
 
 The one test command is `make ci`, which `.ci/run` calls after it installs
-make, gcc, g++ and ccache. It runs lint, elab, test and mutants side by side,
-starts formal and coverage when lint and elab have finished, and ends with a
-line `N passed, N failed`. The Python packages of `dv/requirements.txt` are
-installed into `build/venv` while lint and elab run. Each make target is
-listed below with what it needs.
+make, gcc, g++ and ccache. It runs lint, elab, test and mutants side by side
+and starts formal and coverage once lint and elab have finished. The Python
+packages of `dv/requirements.txt` are installed into `build/venv` while lint
+and elab run. The run ends with a line `N passed, N failed`. The table gives
+every make target with what it needs.
 
 | Target | Runs | Needs |
 | --- | --- | --- |
 | `make lint` | Verilator -Wall and slang on the macro and plain-array builds, in CI | Verilator, slang |
 | `make elab` | Yosys elaboration of the whole design and its latch, loop and driver checks, in CI | Yosys with the slang frontend |
 | `make test` | every unit and top-level cocotb suite on fixed seeds with the checkers bound, in CI | Verilator, the Python packages |
-| `make formal` | the 11 SymbiYosys proofs of `dv/formal`, in CI | SymbiYosys, Yosys with the slang frontend, bitwuzla |
+| `make formal` | the 11 SymbiYosys proofs of `dv/formal`, in CI | SymbiYosys, Yosys with the slang frontend, bitwuzla, Yices |
 | `make coverage` | every suite with line, branch and cover-property coverage, checked per unit and cover point, in CI | as `make test` |
 | `make mutants` | the 30 rows of `dv/mutants/mutants.tsv`, each against its test, in CI | as `make test` |
-| `make swap` | top.test_swap_safety with 1,000 commits (`make test` runs 40), outside CI, about 7 minutes | as `make test` |
-| `make model` | the four Murphi models of the bank protocol, outside CI (under five minutes each) | rumur, which `.ci/run` does not install, and a C compiler |
-| `make synth` | full-size synthesis and slow-corner timing (`SYNTH_TOP` for one unit), outside CI | Yosys with the slang frontend, OpenSTA, the ASAP7 platform of OpenROAD-flow-scripts under `FLOW_HOME`, 12.7 GB free, 49 minutes |
-| `make pnr` | the OpenROAD flow unit by unit (`PNR_UNITS`, `OFG_PARAMS`, `NUM_CORES`), outside CI | OpenROAD-flow-scripts, 5.2 to 23.2 GB (ofg_ist, with swap) and 19 to 202 minutes per unit |
-| `make gls` | unit netlist reset checks and top.test_smoke at gate level, outside CI | the `make synth` tools, Icarus 13, Verilator, 5.4 GB and 27 minutes for the smoke build |
+| `make swap` | top.test_swap_safety with 1,000 commits (`make test` runs 40), outside CI | as `make test` |
+| `make model` | the four Murphi models of the bank protocol, outside CI | rumur, which `.ci/run` does not install, and a C compiler |
+| `make synth` | full-size synthesis and slow-corner timing (`SYNTH_TOP` for one unit, `OFG_PARAMS` for a reduced size), outside CI | Yosys with the slang frontend, OpenSTA, the ASAP7 platform of OpenROAD-flow-scripts under `FLOW_HOME`, and for the full design 12.7 GB free and 49 minutes (commit b4472b2) |
+| `make pnr` | the OpenROAD flow unit by unit (`PNR_UNITS`, `OFG_PARAMS`, `NUM_CORES`), outside CI | OpenROAD-flow-scripts, and per unit from 5.2 GB and 19 minutes (ofg_rx) to 23.2 GB with swap (ofg_ist) and 202 minutes (ofg_mdl), on the commits of the layout table |
+| `make gls` | unit netlist reset checks and top.test_smoke at gate level, outside CI | the `make synth` tools, Icarus 13, Verilator, and 5.4 GB and 27 minutes for the smoke build (RTL of 9e4ce64) |
 
 ## Measured results
 
@@ -93,50 +94,30 @@ The table gives every target of the requirements, measured on Verilator
 5.052 with the bound checkers on. Latency is counted from the XGMII cycle that
 carries the last byte of the last feature the decision needed to the cycle in
 which the trigger's `tvalid` rises. The latency, throughput and score tests
-fail when their target is missed, so the targets held in the CI run of
-commit c4581b6. The worst figures are those printed on the commit named first.
+fail when their target is missed, so these targets held for the traffic they
+send in the CI run of commit c4581b6. The worst figures are those printed on
+the commit named first.
 
 | Target | Requirement | Measured | Commit | Make target |
 | --- | --- | --- | --- | --- |
-| Latency, up to 32 trees | 16 cycles, when no feature drives more than 512 nodes | worst 15 over 80 random messages per shape, worst 16 with four 512-node features back to back (16 trees) | b440c0e, passed on c4581b6 | `make test` (top.test_latency) |
-| Latency, 64 or 128 trees | 20 cycles, when no feature drives more than 512 nodes | worst 18 over 80 random messages per shape, worst 19 with four 512-node features back to back (128 trees) | b440c0e, passed on c4581b6 | `make test` (top.test_latency) |
+| Latency, up to 32 trees | 16 cycles, when no feature drives more than 512 nodes | worst 15 over 80 random messages per shape, worst 16 with four 512-node features back to back (16 trees), missed by messages shorter than 32 bytes sent back to back (design::latency_short_messages) | b440c0e, passed on c4581b6 | `make test` (top.test_latency) |
+| Latency, 64 or 128 trees | 20 cycles, when no feature drives more than 512 nodes | worst 18 over 80 random messages per shape, worst 19 with four 512-node features back to back (128 trees), missed by messages shorter than 32 bytes sent back to back (design::latency_short_messages) | b440c0e, passed on c4581b6 | `make test` (top.test_latency) |
 | Throughput | full line rate of 32-byte messages in maximum-size datagrams under the largest profile, no drops | 4.55 to 4.56 cycles per message decided against 4.58 arriving, no datagram dropped, all four line-rate profiles | d28eaa2, passed on c4581b6 | `make test` (top.test_throughput) |
 | Swap safety | 1,000 commits under full load, no message under mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages, every trigger's epoch and score from the model under its bank, no datagram dropped, in 6 min 54 s | b4472b2 | `make swap` (top.test_swap_safety) |
 | Exactness | every score bit-exact against the model | bit-exact for all four shapes, and the model's scores equal those of onnxruntime's tree-ensemble regressor | c4581b6 | `make test` (top.test_eval_scores, top.test_smoke, model.test_onnx) |
 | Regulation | at most σ + ρt triggers in any t cycles over the regulator sweep | every setting of the sweep within its bound, with `tready` free and held low about a third of the cycles | c4581b6 | `make test` (top.test_regulators) |
 | Coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every unit met over 413 tests, lines 97.9% (trg) to 100%, branches 96.7% (msg) to 100%, 52 of 52 cover points of the Verification Plan, section 6 (Cover points) | c4581b6 | `make coverage` |
-| Formal | one epoch per message, early decisions that agree with the full score and at most σ + ρt triggers at two trees of depth 2, ordering and ownership at small sizes | 11 passed, ten unbounded and the carry-save tree complete at 4 operands | c4581b6 | `make formal` |
+| Formal | one epoch per message, early decisions that agree with the full score and at most σ + ρt triggers at two trees of depth 2, and at small sizes ordering, exclusive ownership, nothing lost or duplicated and progress within a bound | 11 passed, ten unbounded and the carry-save tree complete at 4 operands, covering order and no loss or duplication in three FIFOs and the command queue, bank and context ownership, and a log record at the FIFO head within two cycles | c4581b6 | `make formal` |
 | Mutants | 30 one-line faults, half in control logic, every survivor caught or proved equivalent, at most two waived | 30 rows, 15 in control, all passed, M08 waived, M31 proved equivalent by eqy (not run in CI) and M37 by the proof fsb_mapped | c4581b6 | `make mutants` |
 | Lint and elaboration | Verilator -Wall and slang with every waiver given a reason, no unintended latch, loop, undriven or multiply driven net | passed | c4581b6 | `make lint`, `make elab` |
 | Bank protocol models | each model within five minutes, what it leaves out stated | four models pass, the largest 3,470,816 states in 166 s, their checks and omissions in the Interface Specification, section 11.5 (Protocol check) | b4472b2 | `make model` |
 | CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | clean clone with an empty HOME, 520 passed, 0 failed in 108 min, test ended at 5,135 s, so both aims were missed, no run on an idle machine | c4581b6 | `make ci` |
-| Synthesis | the full-size design synthesized and timed at 390.625 MHz | no negative setup slack, worst +220.8 ps | b4472b2 | `make synth` |
-| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | five units pass on their current RTL, see the layout table | per unit | `make pnr` |
-| Gate-level | a netlist passes one top-level test and leaves reset from X with every control output known | all ten unit reset checks and top.test_smoke pass, with ofg_cmp as RTL in the smoke test | 9e4ce64 | `make gls` |
+| Synthesis | the full-size design synthesized and timed at 390.625 MHz | no negative setup slack, worst +220.8 ps, per unit in the Implementation Notes, section 1 (Synthesis) | b4472b2 | `make synth` |
+| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | five units pass on their current RTL, see the layout table, and the target is missed so far for ofg_msg, ofg_fsb, ofg_cmp, ofg_trg and ofg_csr | per unit | `make pnr` |
+| Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | all ten unit reset checks pass (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passes with nine unit netlists and ofg_cmp as RTL, so the target is missed for the full netlist, which has not been simulated (gls::cmp_full_size) | 9e4ce64 | `make gls` |
 
 The CI run of commit c4581b6 started with cold builds on an 8-core machine on
 which the ofg_mdl layout was in detailed routing at 16 GB.
-
-### Synthesis
-
-The table gives the `make synth` figures of every unit on commit b4472b2
-(RTL of 9e4ce64), timed at the slow corner (Implementation Notes, section 1).
-Worst setup is the lower of the paths inside the unit and those entering it,
-and hold is reported only, because layout repairs it.
-
-| Unit | Size | Commit | Cells | Worst setup | Worst hold |
-| --- | --- | --- | --- | --- | --- |
-| ofg_rx | full | b4472b2 | 7,584 | +527.2 ps | +5.3 ps |
-| ofg_msg | full | b4472b2 | 114,825 | +338.6 ps | +67.2 ps |
-| ofg_ist | full | b4472b2 | 60,532 | +863.9 ps | +67.2 ps |
-| ofg_fsb | full | b4472b2 | 19,348 | +349.9 ps | +67.2 ps |
-| ofg_cmp | full | b4472b2 | 2,484,694 | +768.9 ps | +68.4 ps |
-| ofg_acc | full | b4472b2 | 22,058 | +220.8 ps | +78.0 ps |
-| ofg_trg | full | b4472b2 | 33,787 | +827.0 ps | +83.6 ps |
-| ofg_log | full | b4472b2 | 6,495 | +1,306.8 ps | +47.3 ps |
-| ofg_mdl | full | b4472b2 | 49,035 | +338.6 ps | +42.6 ps |
-| ofg_csr | full | b4472b2 | 39,508 | +1,168.4 ps | +18.9 ps |
-| ofg_top | full | b4472b2 | 2,837,871 | +220.8 ps | +5.3 ps |
 
 ### Layout
 
@@ -160,12 +141,10 @@ Notes, sections 2.1 and 2.2. WC is the slow corner and BC the fast corner.
 ### Gate-level simulation
 
 `make gls` starts every unit netlist from X in Icarus on the ASAP7 cell
-models and requires every control output known after reset (ofg_cmp at
-`GROUPS 2 LANES 8`). top.test_smoke runs in Verilator on ofg_top with nine
-unit netlists and ofg_cmp as RTL, with cell functions taken from the Liberty
-files through Yosys, so it checks neither unknown values nor the clear and
-preset priority of DFFASRHQNx1. The Icarus reset runs cover both, for reset
-only (Implementation Notes, section 3).
+models, and runs top.test_smoke in Verilator on ofg_top with nine unit
+netlists and ofg_cmp as RTL. The smoke model takes its cell functions from
+the Liberty files, so only the Icarus reset runs check unknown values and the
+clear and preset priority of DFFASRHQNx1 (Implementation Notes, section 3).
 
 ## Known issues
 
