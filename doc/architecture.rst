@@ -1025,6 +1025,11 @@ valid/ready unless the table says there is no back-pressure.
    * - csr, units
      - Command and status
      - One status word per accepted command
+   * - csr, trg
+     - Halt level (``csr_trg_halt``)
+     - Register, rises at the edge at which ``s_axil_bvalid`` of the
+       ``eng_halt`` doorbell rises and falls at that of ``eng_resume``, no
+       handshake
    * - csr, mdl
      - Urgent flag (``csr_mdl_urgent``)
      - Register, high while an urgent command is queued, from the cycle after

@@ -730,10 +730,10 @@ fraction, so it never refills or overdraws the bucket.
 
 Within one cycle the refill is judged on the token count at the start of the
 cycle, and a token taken at a handshake is subtracted after the refill, with
-the count floored at zero. ``reg_set`` takes effect in the second cycle after
-its command is dispatched. There it sets the count to the smaller of the new σ
-and the count left after that cycle's take, clears the fraction and adds no
-token in that cycle. A trigger admitted in or before that cycle counts as
+the count floored at zero. ``reg_set`` takes effect in the cycle after the
+trigger unit takes its command from the command queue. There it sets the
+count to the smaller of the new σ and the count left after that cycle's take,
+clears the fraction and adds no token in that cycle. A trigger admitted in or before that cycle counts as
 presented before the ``reg_set``.
 
 7.2 Admission
@@ -862,8 +862,9 @@ at which its ``s_axil_bvalid`` rises (section 8). The halt's first cycle is the
 first cycle in which that ``s_axil_bvalid`` is high, and the cycle before it is
 called the cycle of the write below. The AW and W handshakes of the doorbell
 come earlier. From the halt's first cycle no decision is admitted, so a
-decision taken in the cycle of the write can still be admitted, and one taken
-from the halt's first cycle on is counted as halted (section 7.2).
+decision offered for admission in the cycle of the write can still be
+admitted, and one offered from the halt's first cycle on is counted as halted
+(section 7.2).
 
 The triggers outstanding in the halt's first cycle are treated by where they
 stand in that cycle.

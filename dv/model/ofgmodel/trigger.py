@@ -153,8 +153,8 @@ class TriggerUnit:
                 self.uncounted += 1
 
         # A withdrawal is counted in the first cycle from the halt's first
-        # that refuses no decision.
-        if self.uncounted and reason is None:
+        # that refuses no decision as halted.
+        if self.uncounted and reason != HALTED:
             self._count(HALTED, self.uncounted)
             self.uncounted = 0
 

@@ -130,6 +130,21 @@ def test_withdrawal_counted_after_halted_refusals():
     assert unit.counts[HALTED] == 3
 
 
+def test_withdrawal_not_held_by_other_refusals():
+    unit = open_unit()
+    unit.buckets[3].set(0, 0, 1)
+    waiting_behind_confirm(unit)
+    unit.halt()
+    halt_first = unit.cycle + 1
+    assert unit.step(tready=False, offer=Offer("c1", 0, 2)) == HALTED
+    assert unit.step(tready=False, offer=Offer("c2", 0, 2)) == HALTED
+    unit.resume()
+    assert unit.step(tready=False, offer=Offer("c3", 3, 2)) == NO_GROUP_TOKEN
+    halted = [cycle for cycle, counter in unit.events if counter == HALTED]
+    assert halted == [halt_first, halt_first + 1, halt_first + 2]
+    assert unit.withdrawn == [(halt_first, "b1")]
+
+
 def test_halt_without_waiting_trigger():
     unit = open_unit()
     confirm_held(unit)
