@@ -160,7 +160,10 @@ class Scoreboard:
         self.last_index = max(self.last_index, message.order)
         if self._halt_active(record.valid_cycle):
             self.error(f"trigger presented after eng_halt at cycle {self.halt_cycle}: {record}")
-        if self.halt_cycle is not None and self.resume_cycle is None:
+        # A trigger presented by the halt's first cycle has left and gets a
+        # cancel, also when its handshake comes after eng_resume.
+        if self.halt_cycle is not None and (self.resume_cycle is None
+                                            or record.valid_cycle <= self.halt_cycle):
             self.triggers[record.key].halted = True
         self.handshakes.setdefault(("group", message.group), []).append(record.ready_cycle)
         self.handshakes.setdefault(("global", 64), []).append(record.ready_cycle)
