@@ -482,3 +482,56 @@ status of its own frame, and the resume test must check that it does.
        cycle, so the delay ends with the first gap in the halted refusals.
      - ``top.test_spec_halt``, with decisions offered in consecutive cycles
        from the halt's first cycle on.
+
+7. Specification cases from the interface tests
+===============================================
+
+Tests of the rows of section 12 of the Interface Specification found two
+rules that the RTL does not follow cycle for cycle. In both the RTL does
+what the block needs, and the specification was corrected. The findings are
+listed in the table, numbered after those of section 6.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - 28
+     - The specification let an abort win over a decision in the decision's
+       own cycle. The cycle of a decision is the cycle in which it is logged
+       and offered, one cycle after the bound test, and acc drops a decision
+       only when the abort comes by the cycle of its test or while it waits
+       for the output. A frame cut one word later than the last cut that
+       wins therefore aborts in the decision's cycle, and the message keeps
+       its buy, its trigger and a cancel.
+     - Low
+     - No RTL change. The abort wins over every decision not yet taken,
+       including one whose bounds are tested in the cycle of the abort or
+       one that waits, and a decision taken in the cycle of the abort stands
+       like one taken before it. Moving the tie to the abort would need fsb
+       to withdraw a decision in the cycle it is offered to trg, on the path
+       of the trigger latency target, and would only save a trigger that
+       its frame's cancel already covers. The Interface Specification,
+       sections 6.3, 8.3 and 12, states the cycle of the abort and the rule.
+     - ``top.test_spec_meet::test_decision_meets_abort`` (passes)
+   * - 29
+     - The specification allowed two decisions in one cycle. acc has one
+       output register for decisions, so when the bound tests of one cycle
+       fix two decisions, the second waits a cycle and is also logged a
+       cycle later, which broke the rule that a message is decided two
+       cycles after its exit. A test that expected both in one cycle
+       failed in every layout. In two of its layouts a field of the younger
+       message landed in the cycle of the older message's derived beat and
+       held the older message's records back in the lanes they share, an
+       order the specification did not give.
+     - Low
+     - No RTL change. The Interface Specification, section 6.3, takes
+       decisions one per cycle, the older message first when two are fixed
+       together and none waits, and section 6.2 gives the lane order of two
+       landings in one cycle and the limit of two messages exiting per
+       cycle.
+     - ``top.test_spec_meet::test_two_decisions_in_one_cycle`` (passes)

@@ -651,12 +651,20 @@ exit leaf is always the leaf that full evaluation would reach.
 A tree exits at the earliest four cycles after the landing that resolves it.
 Each lane of a group compares one record per cycle, the earliest landing
 first, so a record waits while records of earlier landings are pending in its
-lane. Lane i holds records i, i + 32, i + 64 and i + 96 of the group's list
-(section 10.6), so the records of a landing that covers more than 32 records
-of a group are compared over up to four cycles. Each group exits at most one tree of each leaf memory per cycle, of the oldest
+lane. Of two landings in one cycle, the fields and constants of a message, or
+the features of a canary vector, go ahead of the derived features in every
+lane they share, whichever message is older. Lane i holds records i, i + 32,
+i + 64 and i + 96 of the group's list (section 10.6), so the records of a
+landing that covers more than 32 records of a group are compared over up to
+four cycles.
+
+Each group exits at most one tree of each leaf memory per cycle, of the oldest
 message first and then the lowest tree first. The even and the odd trees of a
 group use one leaf memory each, so the eight trees of a shape-0 group that
-resolve together exit over four cycles.
+resolve together exit over four cycles. Trees of at most two messages exit in
+one cycle, those of the two oldest messages (canary vectors included) that
+have a resolved tree waiting, and a resolved tree of any younger message
+waits.
 
 6.3 Score and decision
 ----------------------
@@ -706,12 +714,31 @@ trigger record carries that L (buy) or U (sell). When the cycle holds the last
 exit, the decision is on the score and not early, even when the bounds after
 some of that cycle's exits would already have fixed it.
 
-A message is decided two cycles after the exit that fixes its decision. Exits
-follow no data-item order. Because of the exit and lane rules of section 6.2,
-a tree resolved by a feature of a later data item can exit before, or in the
-same cycle as, a tree resolved by an earlier item, and a derived feature lands
-three cycles after its source field (section 5.3). The bound in an early
-trigger record follows the order in which the trees actually exit.
+The bounds are tested in the cycle after the exits, and a decision that the
+test fixes is taken in the next cycle, so a message is decided two cycles
+after the exit that fixes its decision. Decisions are taken one per cycle. A
+decision that cannot be taken in the cycle after its test waits, and waiting
+decisions are taken ahead of those fixed later. When the tests of one cycle
+fix the decisions of two messages and no decision waits, the decision of the
+older message is taken in the cycle after the tests and the other one cycle
+later. The order among several waiting decisions is free. The cycle in which
+a decision is taken is the cycle its log record holds (section 8.3), and a
+decision whose key lookup has returned is offered for admission in that cycle
+(section 7.2).
+
+Each abort reaches the evaluator in one cycle, the cycle of the abort. The
+abort wins over a decision of its message that has not been taken by then,
+which includes a decision whose bounds are tested in the cycle of the abort
+and a decision that waits. The message then gets decision none with the ABORT
+flag in the cycle of the abort. A decision taken in the cycle of the abort or
+earlier was fixed by a test before the abort, and it stands (section 4.2).
+
+Exits follow no data-item order. Because of the exit and lane rules of
+section 6.2, a tree resolved by a feature of a later data item can exit
+before, or in the same cycle as, a tree resolved by an earlier item, and a
+derived feature lands three cycles after its source field (section 5.3). The
+bound in an early trigger record follows the order in which the trees
+actually exit.
 
 7. Triggers
 ===========
@@ -1304,6 +1331,8 @@ its fields are given in the table.
    * - 95:64
      - cycle
      - Cycle count (CYCLE_LO) in the cycle the decision was taken
+       (section 6.3). For a message given decision none by its abort, this
+       is the cycle of the abort
    * - 63:40
      - score
      - Signed full score, 0 when the message was aborted before its score
@@ -2160,11 +2189,19 @@ The table gives the outcome wherever two requests can meet on one resource.
      - Live messages go first. Vectors hold at most two of the eight
        contexts and land only in cycles that msg leaves free.
    * - Decision of a message against its abort, in one cycle
-     - The abort wins. The decision is not taken, and the message gets
-       decision none with the ABORT flag.
-   * - Two decisions in one cycle
-     - One is offered for admission in that cycle and the other in a later
-       one. Which one goes first is free.
+     - A decision taken in the cycle of the abort stands, and its log record
+       carries the ABORT flag. A trigger that has left gets a cancel. The
+       abort wins when it comes in the cycle of the test that fixes the
+       decision, one cycle before the decision would be taken. The decision
+       is then not taken, and the message gets decision none with the ABORT
+       flag (section 6.3).
+   * - Two decisions fixed in one cycle
+     - With no decision waiting, the decision of the older message is taken
+       first and the other one cycle later (section 6.3). Each is offered in
+       the cycle it is taken when its key lookup has returned. A decision
+       none given by an abort, or at the end of a message that is not
+       evaluated, can be taken in the same cycle as another decision, and it
+       is not offered.
    * - Log writes against image or canary reads on ``m_axi``
      - Writes use AW, W and B and reads use AR and R, so neither waits for the
        other. Their order in host memory is free.
