@@ -755,27 +755,59 @@ ist and loader splits used the sby strategy with ``abc pdr``.
 
 The scoreboard and the log check take from the reference model's
 ``early_bounds`` helper whether a decision must carry the early bit, may carry
-it, or must not. The helper steps the bounds once per receive data item
-(payload bytes 8j to 8j + 7). A decision fixed in an item before the item of
-the last exit must be early, and one fixed in the item of the last exit may
-be taken with or without the early bit. A derived feature is counted as
-landing in the item of its key or price field, and the exits of a later item
-as later cycles.
+it, or must not. The helper places every landing and tree exit of a message
+in cycles with the rules of the Interface Specification (sections 4.3, 4.5,
+5.3, 6.2 and 6.3). The bit must be set exactly when the trees that exit before
+the cycle of the last exit already fix the decision, because the bounds are
+tested once per cycle and a decision in the cycle of the last exit is a
+decision on the score.
 
-The design follows the cycle rules of the Interface Specification, sections
-5.3, 6.2 and 6.3. Derived features land three cycles after their source
-field, a group exits one tree per leaf memory per cycle, and exits follow no
-data-item order. The check is therefore looser and stricter than these rules
-in two cases:
+Cycles are counted from the start character of each frame, as the testbench
+saw it. Data items are taken in their unstalled cycles, the constants land in
+the first beat four cycles after the type byte's item, and fields land two
+cycles after their item, never ahead of the constants or an earlier field
+and at most eight entries per cycle. Derived features land three cycles after
+the key, or after the price when a select needs it. Each lane compares one
+record per cycle, the earliest landing first, a tree exits four cycles after
+the last record of its path, and each leaf memory of a group exits one tree
+per cycle, of the oldest message first and then the lowest tree. Lanes and
+leaf memories carry the records and exits of earlier messages. A frame that
+starts 256 cycles or more after the end of the frame before meets an idle
+evaluator.
 
-* It allows the early bit on a decision that only the last exit of the last
-  item fixes, which the evaluation rules make a decision on the score.
-* It can demand the early bit on a decision whose deciding exit is held
-  behind the last exit of a later item.
+Where the specification leaves a cycle open, the helper keeps a window of
+cycles, and the bit may take either value when the windows let the last exit
+fall on either side of the deciding one. The table lists the open cycles and
+what the helper assumes for them.
 
-``top.test_spec_eval::test_decisive_features_by_item`` checks decisive fields
-in one item and in two, in frames started in lane 0 and in lane 4, and
-``top.test_port_timing`` checks the landing and exit cycles at the ports.
+.. list-table::
+   :header-rows: 1
+
+   * - Open cycle
+     - Rule in the helper
+     - Interface Specification
+   * - Records of one landing that share a lane
+     - The order is not given, so each record may take any cycle of the run
+       that the landing takes in the lane
+     - Section 6.2
+   * - Derived beat behind passes of earlier messages
+     - From three cycles after the key or price up to three cycles after the
+       end of the last earlier pass still running when the key lands. A pass
+       ends three cycles after the message's derived beat or its last key,
+       price or size field, whichever is later
+     - Section 5.3
+   * - Framer stalls, back-pressure on a template entry, and a first landing
+       beat later than four cycles after the type byte's item
+     - Not given when they occur, so the helper assumes none
+     - Sections 4.3 and 4.5
+
+``model.test_resolution`` checks the helper on decisive fields in one
+data item and in two, on a decision held in a leaf memory until the last exit
+of a later item, and on a derived feature that exits after a field of the
+next item. ``top.test_spec_eval::test_decisive_features_by_item`` checks
+decisive fields in one item and in two, in frames started in lane 0 and in
+lane 4, and ``top.test_port_timing`` checks the landing and exit cycles at the
+ports.
 
 10. Simulator start
 ===================

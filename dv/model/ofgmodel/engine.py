@@ -7,12 +7,13 @@ from dataclasses import dataclass, field
 
 from . import params as p
 from .canary import CanaryRun, Outcome
-from .ensemble import bounds_after, decide, early_decision_step, resolution_steps
+from .ensemble import decide, early_decision_step, resolution_steps
 from .feed import FeedConfig, split_datagram
 from .frames import RxConfig, rx_check
 from .image import IMAGE_BYTES, LoadError, parse_image
 from .instruments import InstrumentMap
 from .profile import message_features
+from .timeline import Plan, Timeline
 
 DEC_NONE = 0
 DEC_BUY = 1
@@ -23,9 +24,6 @@ EPOCH_MASK = 0xFFFF
 # A decision taken this many body bytes ahead of the end of a cut frame has
 # certainly been taken before the abort; a later one may or may not have been.
 CUT_MARGIN = 32 * 8
-
-# Payload bytes 8j to 8j + 7 form receive data item j and reach the framer together.
-ITEM_BYTES = 8
 
 
 def serial_reached(seq, target):
@@ -60,12 +58,13 @@ class MessageResult:
     needed_byte: int = None
     early_byte: int = None
     early_decision: int = None
-    full_item: int = None
-    early_item: int = None
     early_bound: int = None
     refused: bool = False
     cut_byte: int = None
     uncertain: bool = False
+    plan: object = field(default=None, repr=False, compare=False)
+    outcome: object = field(default=None, repr=False, compare=False)
+    timeline: object = field(default=None, repr=False, compare=False)
 
     @property
     def key(self):
@@ -81,6 +80,7 @@ class FrameResult:
     payload_at: int = 0
     header_seq: int = None
     messages: list = field(default_factory=list)
+    timing: object = field(default=None, repr=False, compare=False)
 
 
 @dataclass
@@ -152,6 +152,7 @@ class Engine:
         self.written = []
         self.armed_ops = {}
         self.canary_outcome = None
+        self.timeline = Timeline()
 
     # commands ---------------------------------------------------------------
     def load(self, bank, image, length=None, crc=None, source=0):
@@ -364,6 +365,7 @@ class Engine:
         result.header_seq = header_seq
         for raw in messages:
             result.messages.append(self._message(number, stamp, raw))
+        self.timeline.add(result)
         return result
 
     def _message(self, number, stamp, raw):
@@ -408,6 +410,8 @@ class Engine:
                 state.update(time, features.price, features.size, profile.ewma_k)
         message.values = features.values
         message.aborted = features.aborted
+        message.plan = Plan(profile, message_type.entries, features.values, raw.body_at, type_at,
+                            len(raw.body))
         if features.key_byte is not None:
             message.key_byte = max(features.key_byte, type_at)
         if raw.cut:
@@ -426,36 +430,23 @@ class Engine:
         arrival = {feature: max(byte, type_at) for feature, byte in features.ready.items()}
         steps = resolution_steps(ensemble, values, arrival)
 
-        # The early bit follows data items, because the features whose last bytes
-        # share an item land in one cycle.
-        items = {feature: (message.body_at + byte) // ITEM_BYTES
-                 for feature, byte in arrival.items()}
-        item_steps = resolution_steps(ensemble, values, items)
         taken = None
         if None not in steps:
             message.score = ensemble.score(values)
             message.full_byte = max(steps)
-            message.full_item = max(item_steps)
             taken = (message.full_byte, decide(message.score, profile.buy, profile.sell))
         if profile.early:
             step, decision = early_decision_step(ensemble, values, steps, profile.buy,
                                                  profile.sell)
-            item, _decision = early_decision_step(ensemble, values, item_steps, profile.buy,
-                                                  profile.sell)
             # starting bounds that fix the decision decide at the first exit, so a
             # message whose trees never exit is not decided
             if step == -1:
                 exits = [exit_step for exit_step in steps if exit_step is not None]
                 step = max(min(exits), type_at) if exits else None
                 decision = decision if exits else None
-                item = min(exit_item for exit_item in item_steps if exit_item is not None) \
-                    if exits else None
             if decision is not None:
                 message.early_byte = step
                 message.early_decision = decision
-                message.early_item = item
-                lower, upper = bounds_after(ensemble, values, item_steps, item)
-                message.early_bound = {DEC_BUY: lower, DEC_SELL: upper}.get(decision)
                 taken = (message.early_byte, decision)
         if taken is None:
             return

@@ -271,15 +271,3 @@ def early_decision_step(ensemble, values, steps, buy, sell):
         if decision is not None:
             return step, decision
     return None, None
-
-
-def bounds_after(ensemble, values, steps, step):
-    """L and U once every tree whose exit step is at or before step has exited."""
-    lower = ensemble.lower_sum
-    upper = ensemble.upper_sum
-    for tree, exit_step in zip(ensemble.trees, steps):
-        if exit_step is not None and exit_step <= step:
-            value = tree.leaves[tree.exit_leaf(values)]
-            lower += value - tree.minimum
-            upper -= tree.maximum - value
-    return lower, upper

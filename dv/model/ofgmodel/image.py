@@ -341,6 +341,7 @@ def parse_image(image, length=None, crc=None):
     # node lists: every position once, nothing past the node count
     trees = [Tree(depth, [0] * (1 << depth), [0] * (1 << depth), [0] * (1 << depth))
              for _ in range(GROUPS * per_group)]
+    lists = [[None] * count for _ in range(GROUPS)]
     seen = set()
     for (feature, group), (start, length) in runs.items():
         for index in range(start, start + length):
@@ -353,6 +354,7 @@ def parse_image(image, length=None, crc=None):
             tree = trees[group * per_group + (position >> depth)]
             tree.features[heap] = feature
             tree.thresholds[heap] = _s16(word & 0xFFFF)
+            lists[group][index] = (feature, position, tree.thresholds[heap])
     _check(len(seen) == GROUPS * count, p.OFG_LD_COVERAGE, "missing node")
     for group in range(GROUPS):
         for index in range(count, LIST_RECORDS):
@@ -389,7 +391,7 @@ def parse_image(image, length=None, crc=None):
         _check(used <= landed, p.OFG_LD_DELIVERY, "feature not delivered")
 
     return Profile(ensemble=ensemble, types=types, quantizers=quantizers, buy=buy, sell=sell,
-                   early=bool(flags & 1), ewma_k=ewma_k)
+                   early=bool(flags & 1), ewma_k=ewma_k, lists=lists)
 
 
 def _check_template(entries):

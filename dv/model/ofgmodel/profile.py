@@ -84,6 +84,7 @@ class Profile:
     sell: int = -1
     early: bool = False
     ewma_k: int = 0
+    lists: list = field(default=None, repr=False, compare=False)
 
     @property
     def shape(self):

@@ -20,16 +20,15 @@ COUNTER_MASK = 0xFFFF_FFFF
 def early_bounds(message):
     """(must, may) for the early bit of a message's decision.
 
-    The model steps in receive data items, and the trees whose features end
-    in one item may exit in one cycle or over several. A decision fixed in
-    the item of the last exit may therefore be taken at the last exit (early
-    bit clear) or ahead of it (set).
+    The cycle model places every landing and exit of the message, with the
+    records and exits of the messages around it, and the bit is fixed where
+    those cycles are. Both values are allowed where the interface leaves a
+    cycle open.
     """
-    if message.early_item is None or message.refused or message.no_model or message.unknown:
+    if message.early_decision is None or message.refused or message.no_model or message.unknown:
         return False, False
-    if message.full_item is None or message.early_item < message.full_item:
-        return True, True
-    return False, True
+    outcome = message.timeline.outcome(message)
+    return outcome.must, outcome.may
 
 
 def unmapped(message):

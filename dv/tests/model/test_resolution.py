@@ -9,13 +9,15 @@ import pytest
 
 from ofgmodel import params as p
 from ofgmodel.engine import Engine
-from ofgmodel.ensemble import (decide, early_decision_step, resolution_by_alive_vector,
-                               resolution_steps)
+from ofgmodel.ensemble import (Ensemble, Tree, decide, early_decision_step,
+                               resolution_by_alive_vector, resolution_steps)
 from ofgmodel.feed import Quote, build_body, build_payload
 from ofgmodel.frames import udp_frame, with_fcs
 from ofgmodel.image import build_image
-from ofgmodel.profiles import (ITEM_A, ITEM_B, ITEM_D, ITEM_LENGTH, ITEM_VALUE, item_layouts,
-                               item_profile, standard_profile)
+from ofgmodel.profile import (ROLE_KEY, MessageType, Profile, constant_entry, derived_entry,
+                              field_entry)
+from ofgmodel.profiles import (ITEM_A, ITEM_B, ITEM_D, ITEM_LENGTH, ITEM_VALUE, KEY_FEATURE,
+                               item_layouts, item_profile, standard_profile)
 from ofgmodel.stats import early_bounds
 from ofgmodel.vectors import message_vectors
 
@@ -78,36 +80,53 @@ def test_root_decides_before_late_features():
 
 
 # ----------------------------------------------------------------------------
-# Early bit stepped per receive data item
+# Early bit from landing and exit cycles
 # ----------------------------------------------------------------------------
 UP, DOWN = ITEM_VALUE, -ITEM_VALUE
+OPEN = (False, True, None)
+NOT_EARLY = (False, False, None)
 
-# (A, B, D), then (must, may, bound) for A and B in one item and in two
+# (A, B, D), then (must, may, bound) for A and B in one item and in two. With D
+# first, the filler trees of the first beat spread over up to four cycles in
+# an order the interface does not give, so they may still exit after A and B
+# when those share a cycle. With D last, D alone exits last.
 ITEM_CASES = {
     "D first": [
-        ((UP, 0, UP), (False, True, None), (True, True, 1000)),
-        ((DOWN, 0, DOWN), (False, True, None), (True, True, -1000)),
-        ((UP, UP, UP), (False, True, None), (True, True, 1000)),
-        ((UP, UP, 0), (False, True, None), (False, True, None)),
+        ((UP, 0, UP), OPEN, (True, True, 1000)),
+        ((DOWN, 0, DOWN), OPEN, (True, True, -1000)),
+        ((UP, UP, UP), OPEN, (True, True, 1000)),
+        ((UP, UP, 0), OPEN, OPEN),
     ],
     "D last": [
         ((UP, UP, 0), (True, True, 1000), (True, True, 1000)),
         ((DOWN, DOWN, UP), (True, True, -1000), (True, True, -1000)),
-        ((UP, 0, UP), (False, True, None), (False, True, None)),
-        ((UP, DOWN, 0), (False, True, None), (False, True, None)),
+        ((UP, 0, UP), NOT_EARLY, NOT_EARLY),
+        ((UP, DOWN, 0), NOT_EARLY, NOT_EARLY),
     ],
 }
 
 
-def test_early_bit_steps_per_data_item():
-    """A decision fixed by A while B, in the same data item, exits last may
-    carry the early bit or not. With B one item later it must carry it, and
-    the record bound is taken after every exit of A's item."""
-    profile = item_profile()
+def loaded_engine(profile):
     engine = Engine()
     image, _placement = build_image(profile)
     assert engine.load(0, image) == p.OFG_ST_OK
     engine.commit(0, tag=1, force=True)
+    return engine
+
+
+def one_message(engine, profile, type_index, length, fill, rng):
+    body = build_body(rng, profile, type_index, length, Quote(0x10, fill=fill), engine.feed)
+    payload = build_payload(1, [body], engine.feed)
+    (message,) = engine.frame(with_fcs(udp_frame(payload, engine.rx)), stamp=1).messages
+    return message
+
+
+def test_early_bit_by_cycle_around_items():
+    """A decision fixed only by the exit of D, last and alone, is not early,
+    also when A and B share a data item. A decision fixed by A with B one
+    item later is early and carries the bound after A."""
+    profile = item_profile()
+    engine = loaded_engine(profile)
     rng = random.Random(77)
     for index, (name, _a_last, _b_last, _d_last) in enumerate(item_layouts()):
         cases = ITEM_CASES[name.split(", ")[-1]]
@@ -125,3 +144,86 @@ def test_early_bit_steps_per_data_item():
             assert message.decision == decide(message.score, profile.buy, profile.sell)
             if must:
                 assert message.early_bound == bound, (name, values, message.early_bound)
+
+
+# Shape 0 with every tree on the filler constant except those listed. Message
+# bodies start at payload byte 18, so body byte b is in data item (18 + b) // 8,
+# and the type byte is in item 2.
+FILLER = 3
+NODES = 16
+BODY_LENGTH = 128
+
+
+def rooted_tree(root, right):
+    """Root on one feature, every other node on the filler, which goes left."""
+    leaves = [0] * (NODES // 2) + [right] * (NODES // 2)
+    return Tree(4, [0, root] + [FILLER] * (NODES - 2), [0] * NODES, leaves)
+
+
+def solid_tree(feature, right, threshold=0):
+    leaves = [0] * (NODES // 2) + [right] * (NODES // 2)
+    return Tree(4, [0] + [feature] * (NODES - 1), [0] + [threshold] * (NODES - 1), leaves)
+
+
+def shape0_profile(special, entries, buy):
+    trees = [Tree(4, [0] + [FILLER] * (NODES - 1), [0] * NODES, [0] * NODES)
+             for _ in range(128)]
+    for index, tree in special.items():
+        trees[index] = tree
+    key = field_entry(1, 4, feature=KEY_FEATURE, land=False, role=ROLE_KEY)
+    types = [MessageType(0x61 + index, [key, constant_entry(0, FILLER)] + list(fields))
+             for index, fields in enumerate(entries)]
+    return Profile(ensemble=Ensemble(0, trees), types=types + [None] * (16 - len(types)),
+                   buy=buy, sell=-1, early=True)
+
+
+def test_decision_held_in_leaf_memory():
+    """The eight trees of group 0 resolve on X in data item 12, and trees 0
+    and 6 decide buy together. Tree 6 is the fourth exit of its leaf memory,
+    three cycles after tree 0. A zero-leaf tree on Z exits in the same cycle
+    when Z is three items after X, so the decision is taken at the last exit
+    and is not early, although X is in an earlier item than Z. With Z four
+    items on it is early, with the bound after trees 0 and 6."""
+    x_feature, z_feature = 0, 1
+    special = {tree: rooted_tree(x_feature, 600 if tree in (0, 6) else 0) for tree in range(8)}
+    special[8] = rooted_tree(z_feature, 0)
+    x_field = field_entry(84, 2, feature=x_feature, signed=True)
+    z_fields = [field_entry(108, 2, feature=z_feature, signed=True),
+                field_entry(116, 2, feature=z_feature, signed=True)]
+    profile = shape0_profile(special, [[x_field, z] for z in z_fields], buy=1000)
+    engine = loaded_engine(profile)
+    rng = random.Random(5)
+    for type_index, expected in ((0, (False, False)), (1, (True, True))):
+        message = one_message(engine, profile, type_index, BODY_LENGTH,
+                              {x_feature: 100, z_feature: 100}, rng)
+        assert [(18 + entry.last_byte) // 8 for entry in profile.types[type_index].entries[2:]] \
+            == [12, 15 + type_index]
+        assert message.decision == 1
+        assert early_bounds(message) == expected, type_index
+        if expected[0]:
+            assert message.early_bound == 1200
+
+
+def test_derived_feature_exits_last():
+    """D is derived from the key in data item 7 and lands three cycles after
+    it, behind Y of item 8, so the decision that D alone fixes is taken at the
+    last exit. With Y in item 11, D exits first and the decision is early."""
+    d_feature, y_feature = 1, 2
+    special = {8: solid_tree(d_feature, 1000, threshold=-1), 16: solid_tree(y_feature, 0)}
+    key = field_entry(40, 4, feature=KEY_FEATURE, land=False, role=ROLE_KEY)
+    types = []
+    for index, y_last in enumerate((47, 70)):
+        y_field = field_entry(y_last, 1, feature=y_feature, signed=True)
+        types.append(MessageType(0x71 + index, [key, y_field, derived_entry(0, d_feature),
+                                                constant_entry(0, FILLER)]))
+    profile = shape0_profile(special, [], buy=1000)
+    profile.types = types + [None] * (16 - len(types))
+    engine = loaded_engine(profile)
+    rng = random.Random(6)
+    for type_index, expected in ((0, (False, False)), (1, (True, True))):
+        message = one_message(engine, profile, type_index, BODY_LENGTH, {y_feature: 5}, rng)
+        key_entry, y_entry = profile.types[type_index].entries[:2]
+        assert [(18 + entry.last_byte) // 8 for entry in (key_entry, y_entry)] == \
+            [7, (8, 11)[type_index]]
+        assert message.decision == 1
+        assert early_bounds(message) == expected, type_index

@@ -90,6 +90,8 @@ class Scoreboard:
     # expected side -----------------------------------------------------------
     def add_frame(self, result, timing):
         self.frames[result.stamp & STAMP_MASK] = (result, timing)
+        # the early-bit check counts landing cycles from the start character
+        result.timing = timing
         for message in result.messages:
             message.order = len(self.order)
             self.order.append(message)
