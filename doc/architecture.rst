@@ -1231,7 +1231,7 @@ induction step and not as a trace from reset.
        held item is always offered. No item is lost or duplicated, and two
        marked items leave in order, whether they pass the bypass or not.
      - abc pdr, unbounded
-   * - ``csr_cmd``
+   * - ``csr_cmd``, ``csr_owner``, ``csr_slot``
      - ``ofg_csr_cmd`` at full size (16 credits, 16 descriptor slots, three
        queues of 16), descriptors with a free opcode, force bit and 2-bit
        tag, and units that take an offer at any time and answer each command
@@ -1246,8 +1246,10 @@ induction step and not as a trace from reset.
        busy descriptor slot that no other queued command names, as many slots
        are busy as commands are queued, and an offer carries the slot at the
        head of its unit's queue.
-     - bitwuzla, 1-induction, unbounded
-   * - ``csr_order``
+     - bitwuzla, 1-induction, unbounded, three jobs that each prove a part
+       of the assertions and take the others as assumptions (Verification
+       Plan, section 8)
+   * - ``csr_order``, ``csr_urgent``
      - The ``csr_cmd`` configuration, with two marked commands for one unit
      - A marked command is offered only when it is the oldest in its unit's
        queue, and two marked commands are taken in doorbell order, so no
@@ -1256,8 +1258,8 @@ induction step and not as a trace from reset.
        queued descriptor carries a mark exactly at the place the shadow gives
        that mark, the urgent count equals the urgent descriptors in the mdl
        queue, and the offer carries its slot's descriptor.
-     - bitwuzla, 1-induction, unbounded, with the ``csr_cmd`` properties
-       taken as assumptions
+     - bitwuzla, 1-induction, unbounded, with the properties of the three
+       jobs above taken as assumptions, the urgent count in ``csr_urgent``
    * - ``fsb_mapped``
      - ``ofg_fsb_ctx`` and ``ofg_fsb_stream`` with four contexts and every
        input free, beside a copy whose mapped flag is set at allocation
@@ -1268,10 +1270,8 @@ induction step and not as a trace from reset.
        two in no other cycle.
      - abc scorr and pdr, unbounded
 
-``make formal`` runs the eleven proofs two at a time. Run one at a time on a
-machine shared with other work, they took 183 s, of which ``csr_cmd`` took
-94 s, ``csr_order`` 34 s, ``fsb_mapped`` 20 s, ``acc_early`` 17 s and each
-other proof 6 s or less.
+``make formal`` runs the fourteen proof jobs two at a time, longest first.
+Their run times are given in the Verification Plan, section 8.
 
 The acc proof replaces the leaf memories by read-only models whose contents
 the proof script ties to the harness's leaf words, which stands for a
@@ -1294,12 +1294,12 @@ The csr properties are stated on the ports of ``ofg_csr_cmd``, including
 the queue counts, credit count and status FIFO state that it exports for its
 checker. ``csr_order`` marks two commands for one unit and follows their
 place in that unit's queue, as the FIFO proofs do. The invariants that make
-both proofs inductive read the busy mask, descriptor slots, offer slot and
+the proofs inductive read the busy mask, descriptor slots, offer slot and
 queue words and pointers of the unit through hierarchical references.
-``csr_cmd`` proves its properties and the slot invariants in every state for
-any doorbell tag. ``csr_order`` only narrows the doorbells, so it takes those
-as assumptions and proves the order, mark and urgency properties on top of
-them.
+``csr_cmd``, ``csr_owner`` and ``csr_slot`` prove their properties and the
+slot invariants in every state for any doorbell tag. ``csr_order`` and ``csr_urgent`` only narrow the
+doorbells, so they take those as assumptions and prove the order, mark and
+urgency properties on top of them.
 
 The ``fsb_mapped`` proof builds the mutant copy from the source with
 ``sed`` and fails if the mutated line is not found. Registers without reset

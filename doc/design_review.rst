@@ -321,7 +321,7 @@ the measured line rate includes the split.
        ``test_canary_behind_and_ahead_of_urgent``,
        ``test_commit_waits_behind_passing_canary``, Murphi models
        ``canary_queue`` and ``bank_messages`` (``make model``), proof
-       ``csr_cmd`` of the urgent count
+       ``csr_urgent`` of the urgent count
    * - 19
      - A queued ``inst_map K`` needs a move of resident R into bucket X while
        ``inst_map J`` enters the read-modify-write pipeline and takes X's

@@ -685,8 +685,11 @@ included the detailed routing of a layout on the same 8-core machine.
 
 ``make formal`` runs the SymbiYosys proofs in the table, two at a time with a
 time-out of 300 s each, and prints a PASS or FAIL line for every proof and the
-tally. Each harness holds its block at a small size and leaves its inputs
-free within the rules of its ports.
+tally. The proofs start in the order of the table, longest first. Each
+harness holds its block at a small size and leaves its inputs free within the
+rules of its ports. The 1-induction proofs run yosys-smtbmc with bitwuzla,
+which closes the command proofs of ofg_csr where yices and boolector ran past
+900 s, and ``trg_bucket`` runs it with yices.
 
 .. list-table::
    :header-rows: 1
@@ -699,46 +702,95 @@ free within the rules of its ports.
      - ofg_acc at two trees of depth 2, early decisions that agree with the
        full score
      - Unbounded, 1-induction
-   * - ``acc_csa``
-     - Carry-save tree of ofg_acc against a plain sum, 4 operands of 19 bits
-     - Combinational, complete
-   * - ``trg_bucket``
-     - One regulator bucket with the output stage, at most σ + ρt triggers in
-       any t cycles
-     - Unbounded, 3-induction
+   * - ``fsb_mapped``
+     - Mapped flag written at allocation in ofg_fsb, against mutant M37
+     - Unbounded, equivalence by scorr and PDR
+   * - ``csr_order``
+     - Command order of ofg_csr, marks in the queued descriptors and the
+       descriptor on offer
+     - Unbounded, 1-induction
+   * - ``csr_owner``
+     - Owner of the descriptor slot of each queued command of ofg_csr, and
+       the busy slots
+     - Unbounded, 1-induction
+   * - ``csr_slot``
+     - No two queued commands of ofg_csr share a descriptor slot
+     - Unbounded, 1-induction
+   * - ``csr_urgent``
+     - Urgent count of ofg_csr
+     - Unbounded, 1-induction
+   * - ``csr_cmd``
+     - Credits, dispatch and busy slot count of ofg_csr
+     - Unbounded, 1-induction
+   * - ``rx_fifo``
+     - Payload FIFO of ofg_rx at depth 4 with its two-entry output stage,
+       order of two marked items
+     - Unbounded, PDR
    * - ``fsb_ctx``
      - Context ring of ofg_fsb, allocation into free contexts in order,
        release of the oldest, and the bank and epoch each context holds until
        its release
      - Unbounded, PDR
-   * - ``mdl_epoch``
-     - ofg_mdl with stub loader, canary and reader, bank ownership and one
-       epoch per message
-     - Unbounded, PDR
+   * - ``trg_bucket``
+     - One regulator bucket with the output stage, at most σ + ρt triggers in
+       any t cycles
+     - Unbounded, 3-induction
    * - ``log_fifo``
      - Log record FIFO at depth 4, order of two marked records
      - Unbounded, PDR
    * - ``csr_fifo``
      - Command queue FIFO at depth 4, order of two marked records
      - Unbounded, PDR
-   * - ``rx_fifo``
-     - Payload FIFO of ofg_rx at depth 4 with its two-entry output stage,
-       order of two marked items
+   * - ``mdl_epoch``
+     - ofg_mdl with stub loader, canary and reader, bank ownership and one
+       epoch per message
      - Unbounded, PDR
-   * - ``csr_cmd``
-     - Command dispatch and credits of ofg_csr
-     - Unbounded, 1-induction
-   * - ``csr_order``
-     - Command order and urgent count of ofg_csr
-     - Unbounded, 1-induction
-   * - ``fsb_mapped``
-     - Mapped flag written at allocation in ofg_fsb, against mutant M37
-     - Unbounded, equivalence by scorr and PDR
+   * - ``acc_csa``
+     - Carry-save tree of ofg_acc against a plain sum, 4 operands of 19 bits
+     - Combinational, complete
 
-In the CI run of commit d73975d all eleven passed within 110 s. The
-carry-save tree is proved only at the 4 operands of the formal
-configuration. The full tree of 32 operands of 22 bits did not finish within
-200 s.
+The five csr proofs share one harness, and each of its assertions is proved
+by exactly one of them. The table below gives the properties that each proof
+takes as assumptions, every one of them proved by another job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Proof
+     - Properties taken as assumptions
+   * - ``csr_cmd``
+     - Those of ``csr_owner``, one cycle late
+   * - ``csr_owner``
+     - Those of ``csr_cmd``, one cycle late
+   * - ``csr_slot``
+     - Those of ``csr_cmd`` and ``csr_owner``
+   * - ``csr_order``
+     - Those of ``csr_cmd``, ``csr_owner`` and ``csr_slot``
+   * - ``csr_urgent``
+     - Those of ``csr_cmd``, ``csr_owner`` and ``csr_slot``, and the offer
+       property of ``csr_order``
+
+The properties of ``csr_cmd`` and ``csr_owner`` hold at reset, and the step
+of each job rests only on states in which both sets held a cycle earlier, so
+together they hold in every reachable state. Their job scripts move the
+other side's assertions into delayed assumptions with ``chformal`` and check
+the number on each side with ``select -assert-count``. The delay needs ``chformal -skip 1`` as well,
+because the early pass of sby otherwise moves a delayed assumption back into
+its own cycle, and the two proofs would then pass for a property that does not
+hold. ``csr_owner`` proves that each queued command's slot records that
+command as its owner, and ``csr_slot`` derives the pairwise slot check from it
+within the cycle. The marked commands of ``csr_order`` and ``csr_urgent`` only
+narrow the inputs, so the properties proved for any doorbell tag hold for
+them as well.
+
+On an 8-core machine with a place-and-route run holding six cores (load 8 to
+10), the fourteen proofs took 113 s two at a time. ``acc_early`` took 40 s,
+``fsb_mapped`` 39 s, ``csr_order`` 34 s, the other csr proofs 17 s to 23 s
+and each remaining proof 11 s or less. Under the same load, the command and
+slot properties took 154 s as one job, which is why they are split. The
+carry-save tree is proved only at the 4 operands of the formal configuration.
+The full tree of 32 operands of 22 bits did not finish within 200 s.
 
 Mutant M31 is proved equivalent by the one eqy file of the project
 (``dv/unit/acc/csa_levels.eqy``), which compares the carry-save tree with the

@@ -12,6 +12,20 @@ memory_map
 opt -fast
 wreduce
 opt -fast
+
+# csr_owner proves the slot owner and busy slot properties. This job takes
+# them as assumptions one cycle late, so each job's step rests only on the
+# other job's properties in the previous cycle. chformal -skip puts a gate on
+# the enable, which keeps the early pass of sby from moving the delayed
+# assumptions back into the same cycle, where the two jobs would prove each
+# other in a circle.
+select -set slots t:$check ofg_csr_cmd_fv/*f_owner ofg_csr_cmd_fv/*f_slot_busy %u %i
+select -assert-count 96 @slots
+chformal -assert -delay 1 @slots
+chformal -assert -skip 1 @slots
+chformal -assert -assert2assume @slots
+select -assert-count 17 t:$check r:FLAVOR=assert %i
+
 setundef -undriven -anyseq
 setundef -anyseq
 

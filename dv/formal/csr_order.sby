@@ -8,6 +8,13 @@ smtbmc bitwuzla
 [script]
 read_slang -DFORMAL -DCSR_ORDER -I. ofg_csr_fifo.v ofg_csr_cmd.v ofg_csr_cmd_fv.sv --top ofg_csr_cmd_fv
 prep -top ofg_csr_cmd_fv
+
+# Unread bits of the offer register are cut first, so opt_mem narrows the
+# descriptor pool to the bits the properties read before it is mapped.
+splitcells t:$dff t:$adff
+opt_clean
+opt_mem
+
 memory_map
 opt -fast
 wreduce

@@ -245,10 +245,17 @@ module ofg_csr_cmd_fv (
   // ==========================================================================
   // Credit, dispatch and slot properties
   // ==========================================================================
-  // csr_cmd proves these in every reachable state. The marks of csr_order
-  // only narrow the inputs, so csr_order takes them as assumptions.
+  // csr_cmd and csr_owner prove these in every reachable state, together
+  // with the slot owner invariant below, and take no property of a later job.
+  // csr_slot takes them as assumptions and proves that no two queued entries
+  // share a slot. The marks of csr_order only narrow the inputs, so
+  // csr_order and csr_urgent take all of them as assumptions.
 `ifdef CSR_ORDER
 `define OFG_SHARED assume
+`define OFG_SLOT assume
+`elsif CSR_SLOT
+`define OFG_SHARED assume
+`define OFG_SLOT assert
 `else
 `define OFG_SHARED assert
 `endif
@@ -318,6 +325,7 @@ module ofg_csr_cmd_fv (
       end
     end
 
+`ifdef OFG_SLOT
     for (gs = 0; gs < UNITS * SLOTS; gs = gs + 1) begin : g_distinct
       wire [UNITS*SLOTS-1:0] same;
 
@@ -330,10 +338,70 @@ module ofg_csr_cmd_fv (
       end
 
       always @(*) begin
-        if (!init_q && entry_held[gs]) f_slot_once : `OFG_SHARED (same == 0);
+        if (!init_q && entry_held[gs]) f_slot_once : `OFG_SLOT (same == 0);
+      end
+    end
+`endif
+  endgenerate
+
+`ifndef CSR_ORDER
+  // ==========================================================================
+  // Slot owners
+  // ==========================================================================
+  // Each slot records the unit and queue place it was last given to. A
+  // queued entry's slot names that entry as its owner, so two queued entries
+  // never share a slot. csr_owner proves this in place of the pairwise
+  // check, which csr_slot then derives from it within the cycle.
+`ifdef CSR_SLOT
+`define OFG_OWNER assume
+`else
+`define OFG_OWNER assert
+`endif
+
+  wire [3:0] free_slot = u_cmd.free_slot;
+  wire [UNITS-1:0] push_unit = u_cmd.accept_unit;
+  wire [1:0] push_index = push_unit[TRG] ? TRG[1:0] : push_unit[IST] ? IST[1:0] : MDL[1:0];
+  wire [UNITS*4-1:0] write_place;
+  wire [SLOTS*2-1:0] owner_unit;
+  wire [SLOTS*4-1:0] owner_place;
+
+  generate
+    for (gu = 0; gu < UNITS; gu = gu + 1) begin : g_write
+      wire [4:0] wr_ptr = u_cmd.g_queue[gu].u_queue.wr_ptr_q;
+
+      assign write_place[gu*4+:4] = wr_ptr[3:0];
+    end
+
+    for (gs = 0; gs < SLOTS; gs = gs + 1) begin : g_owner
+      reg [1:0] unit_q;
+      reg [3:0] place_q;
+
+      always @(posedge clk) begin
+        if (|push_unit && free_slot == gs) begin
+          unit_q  <= push_index;
+          place_q <= write_place[push_index*4+:4];
+        end
+      end
+
+      assign owner_unit[gs*2+:2]  = unit_q;
+      assign owner_place[gs*4+:4] = place_q;
+    end
+
+    for (gu = 0; gu < UNITS; gu = gu + 1) begin : g_owned
+      for (gj = 0; gj < SLOTS; gj = gj + 1) begin : g_entry
+        wire [3:0] slot = entry_slot[(gu*SLOTS+gj)*4+:4];
+
+        always @(*) begin
+          if (!init_q && entry_held[gu*SLOTS+gj]) begin
+            f_owner : `OFG_OWNER (owner_unit[slot*2+:2] == gu && owner_place[slot*4+:4] == gj);
+          end
+        end
       end
     end
   endgenerate
+
+`undef OFG_OWNER
+`endif
 
 `ifdef CSR_ORDER
   // ==========================================================================
@@ -342,30 +410,39 @@ module ofg_csr_cmd_fv (
   // A queued entry's descriptor carries a mark exactly at the place the
   // shadow gives that mark, and the urgent count equals the urgent
   // descriptors in the mdl queue. The offer carries its slot's descriptor.
-  // With these the order and urgency properties are 1-inductive.
+  // With these the order and urgency properties are 1-inductive. csr_order
+  // proves the offer, mark and order properties. csr_urgent takes the offer
+  // property as an assumption and proves the urgency properties, which no
+  // property of csr_order relies on.
+`ifdef CSR_URGENT
+`define OFG_OFFER assume
+`else
+`define OFG_OFFER assert
+`endif
+
   wire [255:0] offer_pool = u_cmd.pool_q[offer_slot];
+
+  always @(*) begin
+    if (!init_q && cmd_valid != 3'd0) begin
+      f_offer_desc :
+      `OFG_OFFER (cmd_desc[OFG_CMD_OP_LSB+:8] == offer_pool[OFG_CMD_OP_LSB+:8] &&
+                  desc_tag == offer_pool[OFG_CMD_TAG_LSB+:2] &&
+                  cmd_desc[OFG_CMD_FORCE_BIT] == offer_pool[OFG_CMD_FORCE_BIT]);
+    end
+  end
+
+`undef OFG_OFFER
+
+`ifdef CSR_URGENT
+  // urgency
   wire [SLOTS-1:0] urgent_entry;
   reg [4:0] urgent_total;
 
   generate
-    for (gu = 0; gu < UNITS; gu = gu + 1) begin : g_mark_unit
-      for (gj = 0; gj < SLOTS; gj = gj + 1) begin : g_mark_entry
-        wire held = entry_held[gu*SLOTS+gj];
-        wire [255:0] desc = u_cmd.pool_q[entry_slot[(gu*SLOTS+gj)*4+:4]];
-        wire [1:0] tag = desc[OFG_CMD_TAG_LSB+:2];
-        wire [4:0] place = {1'b0, g_unit[gu].g_entry[gj].place};
+    for (gj = 0; gj < SLOTS; gj = gj + 1) begin : g_urgent_entry
+      wire [255:0] desc = u_cmd.pool_q[entry_slot[(MDL*SLOTS+gj)*4+:4]];
 
-        if (gu == MDL) begin : g_mdl
-          assign urgent_entry[gj] = held && urgent_of(desc);
-        end
-
-        always @(*) begin
-          if (!init_q && held) begin
-            f_mark_a : assert ((tag == MARK_A) == (a_queued_q && a_unit_q == gu && place == a_ahead_q));
-            f_mark_b : assert ((tag == MARK_B) == (b_queued_q && a_unit_q == gu && place == b_ahead_q));
-          end
-        end
-      end
+      assign urgent_entry[gj] = entry_held[MDL*SLOTS+gj] && urgent_of(desc);
     end
   endgenerate
 
@@ -378,19 +455,39 @@ module ofg_csr_cmd_fv (
 
   always @(*) begin
     if (!init_q) begin
+      f_urgent_total : assert (urgent_count == urgent_total);
+      f_urgent : assert (urgent_count == urgent_q);
+      f_urgent_queued : assert (urgent_q <= queued_q[MDL]);
+    end
+  end
+`else
+  // marks
+  generate
+    for (gu = 0; gu < UNITS; gu = gu + 1) begin : g_mark_unit
+      for (gj = 0; gj < SLOTS; gj = gj + 1) begin : g_mark_entry
+        wire held = entry_held[gu*SLOTS+gj];
+        wire [255:0] desc = u_cmd.pool_q[entry_slot[(gu*SLOTS+gj)*4+:4]];
+        wire [1:0] tag = desc[OFG_CMD_TAG_LSB+:2];
+        wire [4:0] place = {1'b0, g_unit[gu].g_entry[gj].place};
+
+        always @(*) begin
+          if (!init_q && held) begin
+            f_mark_a : assert ((tag == MARK_A) == (a_queued_q && a_unit_q == gu && place == a_ahead_q));
+            f_mark_b : assert ((tag == MARK_B) == (b_queued_q && a_unit_q == gu && place == b_ahead_q));
+          end
+        end
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    if (!init_q) begin
       // shadow
       f_mark_unit : assert (a_unit_q < UNITS);
       f_marks_sent :
       assert ((!a_queued_q || a_sent_q) && (!b_sent_q || a_sent_q) && (!b_queued_q || b_sent_q));
-      f_urgent_total : assert (urgent_count == urgent_total);
-      if (cmd_valid != 3'd0) begin
-        f_offer_desc :
-        assert (cmd_desc[OFG_CMD_OP_LSB+:8] == offer_pool[OFG_CMD_OP_LSB+:8] &&
-                desc_tag == offer_pool[OFG_CMD_TAG_LSB+:2] &&
-                cmd_desc[OFG_CMD_FORCE_BIT] == offer_pool[OFG_CMD_FORCE_BIT]);
-      end
 
-      // order and urgency
+      // order
       if (cmd_valid != 3'd0) begin
         f_a_in_place :
         assert ((desc_tag == MARK_A) == (a_queued_q && cmd_valid[a_unit_q] && a_ahead_q == 0));
@@ -400,12 +497,12 @@ module ofg_csr_cmd_fv (
       f_a_inside : assert (!a_queued_q || a_ahead_q < queued_q[a_unit_q]);
       f_b_inside : assert (!b_queued_q || b_ahead_q < queued_q[a_unit_q]);
       f_order : assert (!(a_queued_q && b_queued_q) || a_ahead_q < b_ahead_q);
-      f_urgent : assert (urgent_count == urgent_q);
-      f_urgent_queued : assert (urgent_q <= queued_q[MDL]);
     end
   end
 `endif
+`endif
 
 `undef OFG_SHARED
+`undef OFG_SLOT
 
 endmodule

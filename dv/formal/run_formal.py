@@ -16,19 +16,23 @@ from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 
-# job name (<name>.sby) and what its engine establishes
+# job name (<name>.sby) and what its engine establishes, longest first so
+# that the short proofs fill in behind the long ones
 PROOFS = [
     ("acc_early", "unbounded, 1-induction"),
-    ("acc_csa", "combinational, complete"),
-    ("trg_bucket", "unbounded, 3-induction"),
+    ("fsb_mapped", "unbounded, scorr and pdr"),
+    ("csr_order", "unbounded, 1-induction"),
+    ("csr_owner", "unbounded, 1-induction"),
+    ("csr_slot", "unbounded, 1-induction"),
+    ("csr_urgent", "unbounded, 1-induction"),
+    ("csr_cmd", "unbounded, 1-induction"),
+    ("rx_fifo", "unbounded, pdr"),
     ("fsb_ctx", "unbounded, pdr"),
-    ("mdl_epoch", "unbounded, pdr"),
+    ("trg_bucket", "unbounded, 3-induction"),
     ("log_fifo", "unbounded, pdr"),
     ("csr_fifo", "unbounded, pdr"),
-    ("rx_fifo", "unbounded, pdr"),
-    ("csr_cmd", "unbounded, 1-induction"),
-    ("csr_order", "unbounded, 1-induction"),
-    ("fsb_mapped", "unbounded, scorr and pdr"),
+    ("mdl_epoch", "unbounded, pdr"),
+    ("acc_csa", "combinational, complete"),
 ]
 
 
