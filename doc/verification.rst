@@ -914,3 +914,100 @@ suites. The table gives the runs with the checkers of commit cf52ddb.
 Before that change, ``test_smoke``, ``test_reset``, ``test_mdl_reset`` and
 ``test_rx_reset`` passed with seeds 20261220, 3, 11 and 61220, and twelve
 top-level modules passed with seed 97531.
+
+11. Requests that meet
+======================
+
+Every row of the Interface Specification, section 12, is driven by at least
+one top-level test that makes the two requests meet and checks the stated
+outcome at the ports, registers, counters or status words. The rows that the
+earlier modules reached only in part, and the two decision rows, have a test
+of their own in ``top.test_spec_meet``, which sweeps an offset where the exact
+cycle relation needs it and fails when the relation is never hit. The table
+gives the tests per row, with module names of the top suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Requests
+     - Tests
+   * - Map edit and message on one key or slot
+     - ``test_spec_keys::test_edit_meets_message_key``,
+       ``test_spec_state::test_map_of_shared_slot_waits_for_late_price``,
+       ``test_spec_state::test_unmap_between_key_and_late_price``,
+       ``test_ist_edits::test_reset_between_key_and_late_price``
+   * - Commit against messages in flight
+     - ``test_mdl_commit::test_commit_targets``,
+       ``test_mdl_load::test_load_refused_active_armed_draining``,
+       ``test_swap_safety::test_swap_under_line_rate``
+   * - Load against live traffic
+     - ``test_spec_meet::test_load_meets_live_traffic``,
+       ``test_mdl_load::test_load_under_line_rate``
+   * - Halt against a frame end in one cycle
+     - ``test_cover_triggers::test_halt_sweep_over_frame_end``, which shows
+       the same-cycle meeting through the cover point
+       ``c_halt_with_frame_end``
+   * - Halt against a presented trigger
+     - ``test_halt::test_halt_with_tready_low``, ``test_halt_random``
+   * - Halt against a waiting trigger, and against the handshake of the
+       record it waits behind
+     - ``test_halt``, ``test_spec_halt``, ``test_halt_random``
+   * - ``reg_set`` against a presented trigger
+     - ``test_spec_meet::test_reg_set_meets_presented_trigger``,
+       ``test_spec_trigger::test_token_floor_after_close_while_presented``,
+       ``test_regulators::test_sigma_closed_while_presented``
+   * - Doorbell against a full queue
+     - ``test_spec_meet::test_doorbell_meets_full_queue``,
+       ``test_commit::test_credit_exhaustion_then_halt``,
+       ``test_spec_model::test_refused_urgent_doorbell``
+   * - Commit against a later commit, rollback against an armed commit
+     - ``test_mdl_commit::test_armed_commit_superseded``,
+       ``test_spec_model::test_rollback_superseded``,
+       ``test_rollback::test_rollback_while_commit_armed``
+   * - Canary vector against a frame start
+     - ``test_canary::test_canary_frame_start_sweep``,
+       ``test_canary::test_canary_under_sustained_traffic``
+   * - Canary against a commit
+     - ``test_canary::test_canary_refused_while_armed``,
+       ``test_canary_stop::test_commit_waits_behind_passing_canary``
+   * - Urgent command against a running canary, a vector's last landing, an
+       armed switch, or behind a load and a canary
+     - ``test_canary_stop``, ``test_spec_keys::test_stop_in_each_canary_state``,
+       ``test_rollback::test_rollback_while_commit_armed``
+   * - Urgent command against a frame start
+     - ``test_spec_meet::test_urgent_command_meets_frame_start``
+   * - Refused rollback against a running canary
+     - ``test_canary_stop::test_refused_rollback_stops_canary``
+   * - Stopped canary's read responses against the next read command
+     - ``test_canary_stop::test_stopped_reads_then_canary``,
+       ``test_canary_stop::test_forced_commit_with_reads_in_flight``
+   * - Map edit against a map edit, lookup against a move
+     - ``test_ist_move::test_edits_queued_behind_move``,
+       ``test_ist_move::test_moving_key_at_line_rate``,
+       ``test_spec_keys::test_move_under_line_rate``,
+       ``test_spec_state::test_move_onto_slot_in_traffic``
+   * - Canary against a load
+     - ``test_spec_meet::test_canary_meets_load``,
+       ``test_canary::test_canary_status_before_load``
+   * - Canary vectors against live messages
+     - ``test_spec_meet::test_canary_vectors_meet_live_messages``
+   * - Decision of a message against its abort
+     - ``test_spec_meet::test_decision_meets_abort``
+   * - Two decisions fixed in one cycle
+     - ``test_spec_meet::test_two_decisions_in_one_cycle``
+   * - Log writes against image or canary reads
+     - ``test_spec_meet::test_log_writes_meet_image_reads``,
+       ``test_log::test_log_during_image_load``
+   * - ``LOG_RD_INDEX`` write against a record's ring check, log write error
+       against a ``LOG_CTRL`` write
+     - ``test_spec_ops::test_log_read_index_meets_claim``,
+       ``test_spec_ops::test_log_enable_and_cause_meet_error_response``
+   * - Interrupt cause event against its clear
+     - ``test_spec_status::test_cause_event_beats_clear``
+
+``top.test_halt_random`` runs five seeded random schedules of frames, tready,
+regulator settings and ``eng_halt`` and ``eng_resume`` doorbells, and replays
+admission cycle by cycle against the port, so every trigger's presentation,
+withdrawal and confirm or cancel and counters 16 to 23 and 33 are checked per
+round. Each test prints its seed, and ``OFG_HALT_SEED`` runs another one.
