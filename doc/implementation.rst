@@ -409,8 +409,8 @@ ofg_msg and ofg_cmp are about two and forty times its size.
 -----------------
 
 Every unit is laid out from the settings of the config except ofg_fsb,
-ofg_ist, ofg_cmp and ofg_msg, for which ``syn/pnr.sh`` passes the settings in
-the tables below. ofg_mdl has no macro and needs no setting of its own.
+ofg_ist, ofg_cmp, ofg_msg and ofg_trg, for which ``syn/pnr.sh`` passes the
+settings in the tables below and in the text. ofg_mdl has no macro and needs no setting of its own.
 
 ofg_fsb has 5,431 pins and 56 register files, each with about 210 connected
 pins on one 33.6 µm edge. Its decision stream runs from input ports to output
@@ -572,6 +572,16 @@ from ``u_tables.pw_data_q`` to ``u_tables.extent_q``, where the four template
 entries of a beat are compared one after another, fell from +13.6 ps to
 −49.0 ps on global-route parasitics with ideal clocks.
 
+ofg_trg writes the trigger fields from its ports ``fsb_trg_*`` straight into
+the write data of its table register file. The clock pin of that register
+file sits behind five delay buffers of the macro tree, and in ``make pnr`` on
+commit a185b46 detailed routing of its clock net took about 22 ps from these
+paths after the repair on global-route parasitics had met the 20 ps margin.
+The fast corner then missed hold by 1.8 ps at ``wdata_in[63]`` from
+``fsb_trg_seq[8]``, and two more paths by 0.1 ps. ofg_trg is therefore
+repaired with ``HOLD_SLACK_MARGIN`` 40. That run is the first attempt on the
+current RTL, and the second, with this margin, has not been run.
+
 2.3 Memory and run time
 -----------------------
 
@@ -620,10 +630,10 @@ gives the run time and peak memory recorded for the layout of each unit.
      - 76 min
      - 13.9 GB
    * - ofg_trg
-     - 9e4ce64
+     - a185b46
      - 6
-     - 51 min
-     - 11.6 GB
+     - 134 min, missed hold at the fast corner
+     - 11.7 GB
    * - ofg_log
      - 42f2b00
      - 2
@@ -640,15 +650,18 @@ gives the run time and peak memory recorded for the layout of each unit.
      - 93 min
      - 14.3 GB in detailed routing
 
-ofg_trg ran beside a CI run and a gate-level build, and ofg_mdl beside a CI
-run that took about two of the eight cores. In global routing of ``make pnr``
+ofg_trg ran beside a gate-level build, test builds and a CI run, and
+ofg_mdl beside a CI run that took about two of the eight cores. On commit
+9e4ce64, beside a CI run and a gate-level build, ofg_trg passed in 51 minutes
+at 11.6 GB. In global routing of ``make pnr``
 on commit b4472b2, ofg_msg needed 333 mm of wire against 367 mm for ofg_mdl,
 so a complete run of ofg_msg is expected to need about as much time and
 memory as ofg_mdl.
 
-The RTL of ofg_trg and ofg_csr has changed since the commits in the table,
-and ofg_msg, ofg_fsb and ofg_cmp have no complete run. These five units have
-therefore not passed ``make pnr`` on their current RTL.
+The RTL of ofg_csr has changed since the commit in the table, ofg_trg
+missed hold on its current RTL, and ofg_msg, ofg_fsb and ofg_cmp have no
+complete run. These five units have therefore not passed ``make pnr`` on
+their current RTL.
 
 3. Gate-level simulation
 ========================

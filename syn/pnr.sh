@@ -101,6 +101,15 @@ declare -A post_cts=(
   [ofg_msg]="$root/syn/pnr/hold_passes.tcl"
 )
 
+# ofg_trg writes fsb_trg_* from its input ports straight into its table
+# register file, whose clock pin sits behind the delay buffers of the macro
+# tree. Detailed routing of that clock net took about 22 ps from these paths
+# after global-route repair had met the 20 ps margin, and the fast corner
+# missed hold by 1.8 ps, so ofg_trg is repaired with a 40 ps margin.
+declare -A hold_margin=(
+  [ofg_trg]=40
+)
+
 # Global routing fills each layer to about 45% of its derated capacity. M2 and
 # M3 of ofg_cmp are derated to 50% and 40%, which cuts their demand per um2 by
 # 27% and 15% and moves it to M4 and M5.
@@ -131,6 +140,9 @@ flow() {
   fi
   if [[ -n ${post_cts[$1]:-} ]]; then
     settings+=("POST_CTS_TCL=${post_cts[$1]}")
+  fi
+  if [[ -n ${hold_margin[$1]:-} ]]; then
+    settings+=("HOLD_SLACK_MARGIN=${hold_margin[$1]}")
   fi
   if [[ -n ${global_route_layers[$1]:-} ]]; then
     settings+=("FASTROUTE_TCL=${global_route_layers[$1]}")

@@ -25,13 +25,12 @@ This is a pre-release with every feature of the requirements built. It
 becomes release 1.0 when every unit has passed `make pnr` or has its miss
 listed in `dv/known_issues.txt` after two attempts. ofg_rx, ofg_ist, ofg_acc,
 ofg_log and ofg_mdl pass `make pnr` on their current RTL. ofg_trg passed on
-commit 9e4ce64 and must be laid out again, because a halt now withdraws a
-trigger that waits behind a held confirm or cancel. ofg_csr passed on commit
-94ad3db and has changed since. The first attempt on ofg_fsb missed, the ofg_cmp
-run was stopped in detailed routing, and ofg_msg has not been laid out. The
-design RTL of commit c4581b6 is that of 9e4ce64 apart from ofg_trg, and
-`make ci` passes on it. Synthesis, swap, model and gate-level figures were
-measured before the ofg_trg change.
+commit 9e4ce64, and on its current RTL, in which a halt withdraws a trigger
+that waits behind a held confirm or cancel, the first attempt missed hold at
+the fast corner by 1.8 ps. ofg_csr passed on commit 94ad3db and has changed
+since. The first attempt on ofg_fsb missed, the ofg_cmp run was stopped in
+detailed routing, and ofg_msg has not been laid out. Synthesis, swap and model
+figures were measured before the ofg_trg change.
 
 ## Features
 
@@ -133,7 +132,7 @@ Notes, sections 2.1 and 2.2. WC is the slow corner and BC the fast corner.
 | ofg_fsb | full | 456b5d0 | | | | | | first attempt missed |
 | ofg_cmp | `GROUPS 1 LANES 4` | 9e4ce64 | | | | | | stopped in detailed routing |
 | ofg_acc | full | 97868bf | 22,547 | 0 | 0 | +68.0 / +53.0 ps | +622.5 / +15.8 ps | pass |
-| ofg_trg | full | 9e4ce64 | 33,924 | 0 | 0 | +301.3 / +52.1 ps | +1,052.0 / +9.0 ps | passed on 9e4ce64, RTL changed since, not laid out again |
+| ofg_trg | full | a185b46 | 34,271 | 0 | 0 | +354.4 / +31.2 ps | +1,081.4 / −1.8 ps | first attempt on the current RTL missed fast-corner hold, passed on 9e4ce64 before the halt change |
 | ofg_log | full | 42f2b00 | 6,517 | 0 | 0 | +538.3 / +13.9 ps | +807.9 / +10.4 ps | pass |
 | ofg_mdl | full | 3317cb2 | 48,184 | 0 | 0 | +332.9 / +40.6 ps | +711.7 / +22.8 ps | pass |
 | ofg_csr | full | 94ad3db | 38,651 | 0 | 0 | +573.1 / +22.1 ps | +869.8 / +19.5 ps | passed on 94ad3db, RTL changed since |
