@@ -30,7 +30,7 @@ that waits behind a held confirm or cancel, the first attempt missed hold at
 the fast corner by 1.8 ps. ofg_csr passed on commit 94ad3db and has changed
 since. The first attempt on ofg_fsb missed, the ofg_cmp run was stopped in
 detailed routing, and ofg_msg has not been laid out. Synthesis, swap and model
-figures were measured before the ofg_trg change.
+figures were measured before the ofg_trg change, and `make gls` after it.
 
 ## Features
 
@@ -85,7 +85,7 @@ every make target with what it needs.
 | `make model` | the four Murphi models of the bank protocol, outside CI | rumur, which `.ci/run` does not install, and a C compiler |
 | `make synth` | full-size synthesis and slow-corner timing (`SYNTH_TOP` for one unit, `OFG_PARAMS` for a reduced size), outside CI | Yosys with the slang frontend, OpenSTA, the ASAP7 platform of OpenROAD-flow-scripts under `FLOW_HOME`, and for the full design 12.7 GB free and 49 minutes (commit b4472b2) |
 | `make pnr` | the OpenROAD flow unit by unit (`PNR_UNITS`, `OFG_PARAMS`, `NUM_CORES`), outside CI | OpenROAD-flow-scripts, and per unit from 5.2 GB and 19 minutes (ofg_rx) to 23.2 GB with swap (ofg_ist) and 202 minutes (ofg_mdl), on the commits of the layout table |
-| `make gls` | unit netlist reset checks and top.test_smoke at gate level, outside CI | the `make synth` tools, Icarus 13, Verilator, and 5.4 GB and 27 minutes for the smoke build (RTL of 9e4ce64) |
+| `make gls` | unit netlist reset checks and top.test_smoke at gate level, outside CI | the `make synth` tools, Icarus 13, Verilator, and 5.4 GB for the smoke build, 157 minutes in all beside a layout and a CI run (commit 05b893b) |
 
 ## Measured results
 
@@ -113,7 +113,7 @@ the commit named first.
 | CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | clean clone with an empty HOME, 520 passed, 0 failed in 108 min, test ended at 5,135 s, so both aims were missed, no run on an idle machine | c4581b6 | `make ci` |
 | Synthesis | the full-size design synthesized and timed at 390.625 MHz | no negative setup slack, worst +220.8 ps, per unit in the Implementation Notes, section 1 (Synthesis) | b4472b2 | `make synth` |
 | Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | five units pass on their current RTL, see the layout table, and the target is missed so far for ofg_msg, ofg_fsb, ofg_cmp, ofg_trg and ofg_csr | per unit | `make pnr` |
-| Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | all ten unit reset checks pass (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passes with nine unit netlists and ofg_cmp as RTL, so the target is missed for the full netlist, which has not been simulated (gls::cmp_full_size) | 9e4ce64 | `make gls` |
+| Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | all ten unit reset checks pass (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passes with nine unit netlists and ofg_cmp as RTL, so the target is missed for the full netlist, which has not been simulated (gls::cmp_full_size) | 05b893b | `make gls` |
 
 The CI run of commit c4581b6 started with cold builds on an 8-core machine on
 which the ofg_mdl layout was in detailed routing at 16 GB.
