@@ -704,10 +704,8 @@ reset.
 ``dv/gls/run_gls.py --reuse`` keeps the netlists already in its build folder
 instead of synthesizing the units again. The last gate-level run was a whole
 ``make gls`` on commit 05b893b, which holds the ofg_trg halt change. It
-synthesized all ten units, and all ten reset checks and
-``test_smoke`` passed. It took 157 minutes beside a layout, test builds and
-a CI run. The
-smoke build took about 50 minutes of that with a peak of 5.4 GB, of which
-Verilator took 605 s, and ``test_smoke`` ran for 34 s. The full-size ofg_cmp
-and ``ofg_top`` netlists (2.5 and 2.8 million cells) have not been
-simulated.
+synthesized all ten units, and all ten reset checks and ``test_smoke`` passed.
+It took 157 minutes beside a layout, test builds and a CI run. The smoke build
+took about 50 minutes of that with a peak of 5.4 GB, of which Verilator took
+605 s, and ``test_smoke`` ran for 34 s. The full-size ofg_cmp and ``ofg_top``
+netlists (2.5 and 2.8 million cells) have not been simulated.
