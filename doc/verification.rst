@@ -616,7 +616,7 @@ were written and not yet freed.
 ==========
 
 The figures in the table were measured by ``make coverage`` inside a
-clean-clone run of ``.ci/run`` on commit d73975d, over every suite (393
+clean-clone run of ``.ci/run`` on commit a185b46, over every suite (430
 tests, all passed) on Verilator 5.052. Every unit meets 90 % of lines and
 branches, and all 52 cover points were hit.
 
@@ -657,8 +657,8 @@ branches, and all 52 cover points were hit.
      - 100.0 % (329 of 329)
      - 99.8 % (410 of 411)
    * - trg
-     - 97.8 % (133 of 136)
-     - 97.6 % (164 of 168)
+     - 97.9 % (137 of 140)
+     - 97.7 % (168 of 172)
 
 Verilator places line points on procedural blocks and branch points on
 ``if``, ``case`` and ``?:`` arms. Continuous assignments carry no point, and
@@ -677,8 +677,9 @@ these:
 * cmp: a constant function of the resolve stage that runs only at
   elaboration, and a profile write offered twice in a row.
 
-The coverage run took 32 minutes of the CI run, whose wall time of 49 minutes
-included the detailed routing of a layout on the same 8-core machine.
+The coverage run took 42 minutes of the CI run, whose wall time of 56 minutes
+included the layout of ofg_trg and a gate-level build on the same 8-core
+machine.
 
 8. Formal proofs
 ================
