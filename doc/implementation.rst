@@ -579,8 +579,8 @@ commit a185b46 detailed routing of its clock net took about 22 ps from these
 paths after the repair on global-route parasitics had met the 20 ps margin.
 The fast corner then missed hold by 1.8 ps at ``wdata_in[63]`` from
 ``fsb_trg_seq[8]``, and two more paths by 0.1 ps. ofg_trg is therefore
-repaired with ``HOLD_SLACK_MARGIN`` 40. That run is the first attempt on the
-current RTL, and the second, with this margin, has not been run.
+repaired with ``HOLD_SLACK_MARGIN`` 40. With it, ``make pnr`` on commit
+ea63772 passed with +19.3 ps of hold at the fast corner.
 
 2.3 Memory and run time
 -----------------------
@@ -630,10 +630,10 @@ gives the run time and peak memory recorded for the layout of each unit.
      - 76 min
      - 13.9 GB
    * - ofg_trg
-     - a185b46
+     - ea63772
      - 6
-     - 134 min, missed hold at the fast corner
-     - 11.7 GB
+     - 74 min
+     - 11.9 GB
    * - ofg_log
      - 42f2b00
      - 2
@@ -650,18 +650,17 @@ gives the run time and peak memory recorded for the layout of each unit.
      - 93 min
      - 14.3 GB in detailed routing
 
-ofg_trg ran beside a gate-level build, test builds and a CI run, and
-ofg_mdl beside a CI run that took about two of the eight cores. On commit
-9e4ce64, beside a CI run and a gate-level build, ofg_trg passed in 51 minutes
-at 11.6 GB. In global routing of ``make pnr``
-on commit b4472b2, ofg_msg needed 333 mm of wire against 367 mm for ofg_mdl,
-so a complete run of ofg_msg is expected to need about as much time and
-memory as ofg_mdl.
+ofg_trg ran beside the last half hour of a CI run and of a gate-level build,
+and ofg_mdl beside a CI run that took about two of the eight cores. The first
+attempt on ofg_trg at its current RTL (commit a185b46, settings of the config)
+took 134 minutes at 11.7 GB beside a gate-level build, test builds and a CI
+run. In global routing of ``make pnr`` on commit b4472b2, ofg_msg needed 333
+mm of wire against 367 mm for ofg_mdl, so a complete run of ofg_msg is
+expected to need about as much time and memory as ofg_mdl.
 
-The RTL of ofg_csr has changed since the commit in the table, ofg_trg
-missed hold on its current RTL, and ofg_msg, ofg_fsb and ofg_cmp have no
-complete run. These five units have therefore not passed ``make pnr`` on
-their current RTL.
+The RTL of ofg_csr has changed since the commit in the table, and ofg_msg,
+ofg_fsb and ofg_cmp have no complete run. These four units have therefore not
+passed ``make pnr`` on their current RTL.
 
 3. Gate-level simulation
 ========================

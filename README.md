@@ -24,11 +24,8 @@ one 390.625 MHz clock and targets ASAP7.
 This is a pre-release with every feature of the requirements built. It
 becomes release 1.0 when every unit has passed `make pnr` or has its miss
 listed in `dv/known_issues.txt` after two attempts. ofg_rx, ofg_ist, ofg_acc,
-ofg_log and ofg_mdl pass `make pnr` on their current RTL. ofg_trg passed on
-commit 9e4ce64, and on its current RTL, in which a halt withdraws a trigger
-that waits behind a held confirm or cancel, the first attempt missed hold at
-the fast corner by 1.8 ps. ofg_csr passed on commit 94ad3db and has changed
-since. The first attempt on ofg_fsb missed, the ofg_cmp run was stopped in
+ofg_trg, ofg_log and ofg_mdl pass `make pnr` on their current RTL. ofg_csr
+passed on commit 94ad3db and has changed since. The first attempt on ofg_fsb missed, the ofg_cmp run was stopped in
 detailed routing, and ofg_msg has not been laid out. Synthesis, swap and model
 figures were measured before the ofg_trg change, and `make gls` after it.
 
@@ -112,7 +109,7 @@ the commit named first.
 | Bank protocol models | each model within five minutes, what it leaves out stated | four models pass, the largest 3,470,816 states in 166 s, their checks and omissions in the Interface Specification, section 11.5 (Protocol check) | b4472b2 | `make model` |
 | CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | clean clone with an empty HOME, 540 passed, 0 failed in 56 min, test ended at 2,263 s, so both aims were missed, no run on an idle machine | a185b46 | `make ci` |
 | Synthesis | the full-size design synthesized and timed at 390.625 MHz | no negative setup slack, worst +220.8 ps, per unit in the Implementation Notes, section 1 (Synthesis) | b4472b2 | `make synth` |
-| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | five units pass on their current RTL, see the layout table, and the target is missed so far for ofg_msg, ofg_fsb, ofg_cmp, ofg_trg and ofg_csr | per unit | `make pnr` |
+| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | six units pass on their current RTL, see the layout table, and the target is missed so far for ofg_msg, ofg_fsb, ofg_cmp and ofg_csr | per unit | `make pnr` |
 | Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | all ten unit reset checks pass (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passes with nine unit netlists and ofg_cmp as RTL, so the target is missed for the full netlist, which has not been simulated (gls::cmp_full_size) | 05b893b | `make gls` |
 
 The CI run of commit a185b46 ran on an 8-core machine beside the ofg_trg
@@ -133,7 +130,7 @@ Notes, sections 2.1 and 2.2. WC is the slow corner and BC the fast corner.
 | ofg_fsb | full | 456b5d0 | | | | | | first attempt missed |
 | ofg_cmp | `GROUPS 1 LANES 4` | 9e4ce64 | | | | | | stopped in detailed routing |
 | ofg_acc | full | 97868bf | 22,547 | 0 | 0 | +68.0 / +53.0 ps | +622.5 / +15.8 ps | pass |
-| ofg_trg | full | a185b46 | 34,271 | 0 | 0 | +354.4 / +31.2 ps | +1,081.4 / −1.8 ps | first attempt on the current RTL missed fast-corner hold, passed on 9e4ce64 before the halt change |
+| ofg_trg | full | ea63772 | 34,271 | 0 | 0 | +350.3 / +71.2 ps | +1,076.7 / +19.3 ps | pass |
 | ofg_log | full | 42f2b00 | 6,517 | 0 | 0 | +538.3 / +13.9 ps | +807.9 / +10.4 ps | pass |
 | ofg_mdl | full | 3317cb2 | 48,184 | 0 | 0 | +332.9 / +40.6 ps | +711.7 / +22.8 ps | pass |
 | ofg_csr | full | 94ad3db | 38,651 | 0 | 0 | +573.1 / +22.1 ps | +869.8 / +19.5 ps | passed on 94ad3db, RTL changed since |
