@@ -232,8 +232,10 @@ back to the landing-row registers of msg.
 ``make synth SYNTH_TOP=<unit>`` times the unit alone against the port budgets
 above, so its entering figures are not comparable with those of the full
 design. The table gives the runs of the units whose layout size or port timing
-needed them, on commit 1a27008, whose RTL of these units is that of commit
-9e4ce64. ofg_cmp is synthesized at its layout size.
+needed them. The ofg_csr and ofg_cmp runs are on commit 1a27008, whose RTL of
+these units is that of commit 9e4ce64, and the ofg_trg run is on commit
+c2420e7, which holds the halt change. ofg_cmp is synthesized at its layout
+size.
 
 .. list-table::
    :header-rows: 1
@@ -249,11 +251,11 @@ needed them, on commit 1a27008, whose RTL of these units is that of commit
      - Make target
    * - ofg_trg
      - Full
-     - 1a27008
-     - 33,717
-     - 5,005
-     - +1,545.1 ps
-     - +901.3 ps
+     - c2420e7
+     - 33,692
+     - 5,007
+     - +1,540.2 ps
+     - +904.8 ps
      - −13.1 ps
      - ``make synth SYNTH_TOP=ofg_trg``
    * - ofg_csr

@@ -21,13 +21,14 @@ one 390.625 MHz clock and targets ASAP7.
 
 ## Release
 
-This is a pre-release with every feature of the requirements built. It
-becomes release 1.0 when every unit has passed `make pnr` or has its miss
-listed in `dv/known_issues.txt` after two attempts. ofg_rx, ofg_ist, ofg_acc,
-ofg_trg, ofg_log and ofg_mdl pass `make pnr` on their current RTL. ofg_csr
-passed on commit 94ad3db and has changed since. The first attempt on ofg_fsb missed, the ofg_cmp run was stopped in
-detailed routing, and ofg_msg has not been laid out. Synthesis, swap and model
-figures were measured before the ofg_trg change, and `make gls` after it.
+This is a pre-release with every feature of the requirements built. It becomes
+release 1.0 when every unit has passed `make pnr` or has its miss listed in
+`dv/known_issues.txt` after two attempts. ofg_rx, ofg_ist, ofg_acc, ofg_trg,
+ofg_log and ofg_mdl pass `make pnr` on their current RTL. ofg_csr passed on
+commit 94ad3db and has changed since. The first attempt on ofg_fsb missed, the
+ofg_cmp run was stopped in detailed routing, and ofg_msg has not been laid
+out. The full-design synthesis, swap and model figures were measured before
+the ofg_trg change, and `make gls` and the ofg_trg unit synthesis after it.
 
 ## Features
 
@@ -55,11 +56,9 @@ The comparator node records are flops in the lanes, not banked SRAM as the
 requirements ask, because every record a landing covers is compared in the
 next cycle and every record is therefore read in every cycle.
 
-Ports and registers are specified in the Interface Specification and the
-units are described in the Microarchitecture. The Verification Plan, the
-Implementation Notes and the Design Review Findings give the tests, the
-synthesis and layout set-up and the review table. Software sees the block
-through `sw/ofg_regs.h`.
+The documents in `doc/` are the Interface Specification, Microarchitecture,
+Verification Plan, Implementation Notes and Design Review Findings. Software
+sees the block through `sw/ofg_regs.h`.
 
 ## Running the tests
 
@@ -108,13 +107,37 @@ the commit named first.
 | Lint and elaboration | Verilator -Wall and slang with every waiver given a reason, no unintended latch, loop, undriven or multiply driven net | passed | a185b46 | `make lint`, `make elab` |
 | Bank protocol models | each model within five minutes, what it leaves out stated | four models pass, the largest 3,470,816 states in 166 s, their checks and omissions in the Interface Specification, section 11.5 (Protocol check) | b4472b2 | `make model` |
 | CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | clean clone with an empty HOME, 540 passed, 0 failed in 56 min, test ended at 2,263 s, so both aims were missed, no run on an idle machine | a185b46 | `make ci` |
-| Synthesis | the full-size design synthesized and timed at 390.625 MHz | no negative setup slack, worst +220.8 ps, per unit in the Implementation Notes, section 1 (Synthesis) | b4472b2 | `make synth` |
+| Synthesis | the full-size design synthesized and timed at 390.625 MHz | no negative setup slack, worst +220.8 ps, per unit in the synthesis table below | b4472b2 | `make synth` |
 | Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | six units pass on their current RTL, see the layout table, and the target is missed so far for ofg_msg, ofg_fsb, ofg_cmp and ofg_csr | per unit | `make pnr` |
 | Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | all ten unit reset checks pass (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passes with nine unit netlists and ofg_cmp as RTL, so the target is missed for the full netlist, which has not been simulated (gls::cmp_full_size) | 05b893b | `make gls` |
 
 The CI run of commit a185b46 ran on an 8-core machine beside the ofg_trg
 layout and a gate-level build. Its compiler objects came from the cache of
 earlier runs on the same machine, which `.ci/run` keeps outside HOME.
+
+### Synthesis
+
+The table gives the `make synth` figures of every unit on commit b4472b2
+(RTL of 9e4ce64), timed at the slow corner (Implementation Notes, section 1).
+Worst setup is the lower of the paths inside the unit and those entering it,
+and hold is reported only, because layout repairs it. ofg_trg with the halt
+change, synthesized alone on commit c2420e7 by `make synth SYNTH_TOP=ofg_trg`,
+has 33,692 cells and meets setup with +904.8 ps (Implementation Notes,
+section 1).
+
+| Unit | Size | Commit | Cells | Worst setup | Worst hold |
+| --- | --- | --- | --- | --- | --- |
+| ofg_rx | full | b4472b2 | 7,584 | +527.2 ps | +5.3 ps |
+| ofg_msg | full | b4472b2 | 114,825 | +338.6 ps | +67.2 ps |
+| ofg_ist | full | b4472b2 | 60,532 | +863.9 ps | +67.2 ps |
+| ofg_fsb | full | b4472b2 | 19,348 | +349.9 ps | +67.2 ps |
+| ofg_cmp | full | b4472b2 | 2,484,694 | +768.9 ps | +68.4 ps |
+| ofg_acc | full | b4472b2 | 22,058 | +220.8 ps | +78.0 ps |
+| ofg_trg | full | b4472b2 | 33,787 | +827.0 ps | +83.6 ps |
+| ofg_log | full | b4472b2 | 6,495 | +1,306.8 ps | +47.3 ps |
+| ofg_mdl | full | b4472b2 | 49,035 | +338.6 ps | +42.6 ps |
+| ofg_csr | full | b4472b2 | 39,508 | +1,168.4 ps | +18.9 ps |
+| ofg_top | full | b4472b2 | 2,837,871 | +220.8 ps | +5.3 ps |
 
 ### Layout
 
