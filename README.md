@@ -27,8 +27,9 @@ release 1.0 when every unit has passed `make pnr` or has its miss listed in
 ofg_log and ofg_mdl pass `make pnr` on their current RTL. ofg_csr passed on
 commit 94ad3db and has changed since. The first attempt on ofg_fsb missed, the
 ofg_cmp run was stopped in detailed routing, and ofg_msg has not been laid
-out. The full-design synthesis, swap and model figures were measured before
-the ofg_trg change, and `make gls` and the ofg_trg unit synthesis after it.
+out. The full-design synthesis and model figures were measured before the
+ofg_trg change, and `make gls`, `make swap` and the ofg_trg unit synthesis
+after it.
 
 ## Features
 
@@ -98,7 +99,7 @@ the commit named first.
 | Latency, up to 32 trees | 16 cycles, when no feature drives more than 512 nodes | worst 15 over 80 random messages per shape, worst 16 with four 512-node features back to back (16 trees), missed by messages shorter than 32 bytes sent back to back (design::latency_short_messages) | b440c0e, passed on a185b46 | `make test` (top.test_latency) |
 | Latency, 64 or 128 trees | 20 cycles, when no feature drives more than 512 nodes | worst 18 over 80 random messages per shape, worst 19 with four 512-node features back to back (128 trees), missed by messages shorter than 32 bytes sent back to back (design::latency_short_messages) | b440c0e, passed on a185b46 | `make test` (top.test_latency) |
 | Throughput | full line rate of 32-byte messages in maximum-size datagrams under the largest profile, no drops | 4.55 to 4.56 cycles per message decided against 4.58 arriving, no datagram dropped, all four line-rate profiles | d28eaa2, passed on a185b46 | `make test` (top.test_throughput) |
-| Swap safety | 1,000 commits under full load, no message under mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages, every trigger's epoch and score from the model under its bank, no datagram dropped, in 6 min 54 s | b4472b2 | `make swap` (top.test_swap_safety) |
+| Swap safety | 1,000 commits under full load, no message under mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages, every trigger's epoch and score from the model under its bank, no datagram dropped, in 6 min 37 s | a185b46 | `make swap` (top.test_swap_safety) |
 | Exactness | every score bit-exact against the model | bit-exact for all four shapes, and the model's scores equal those of onnxruntime's tree-ensemble regressor | a185b46 | `make test` (top.test_eval_scores, top.test_smoke, model.test_onnx) |
 | Regulation | at most σ + ρt triggers in any t cycles over the regulator sweep | every setting of the sweep within its bound, with `tready` free and held low about a third of the cycles | a185b46 | `make test` (top.test_regulators) |
 | Coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every unit met over 430 tests, lines 97.9% (trg) to 100%, branches 96.7% (msg) to 100%, 52 of 52 cover points of the Verification Plan, section 6 (Cover points) | a185b46 | `make coverage` |
