@@ -19,6 +19,7 @@ export VERILOG_INCLUDE_DIRS = $(OFG_ROOT)/rtl/include
 export VERILOG_DEFINES      = -DOFG_SYN_MACROS
 export VERILOG_TOP_PARAMS   = $(OFG_PARAMS)
 export SDC_FILE             = $(OFG_ROOT)/syn/pnr/constraints.sdc
+export OFG_PORT_BUDGETS     = $(OFG_ROOT)/syn/pnr/port_budgets.tcl
 
 # ----------------------------------------------------------------------------
 # Synthesis

@@ -29,18 +29,65 @@ set reference_pin [get_pins -of_objects [lindex $reference_flops 0] -filter is_r
 # ----------------------------------------------------------------------------
 # Port budgets
 # ----------------------------------------------------------------------------
-# Units meet at their ports inside one clock, so each side of a boundary gets
-# a share of the cycle. Times are in ps.
+# Every net between two units has one budget, the time its driver may use
+# from the launching clock edge (syn/pnr/port_budgets.tcl). The driving unit
+# gets the period less that budget as output delay and the receiving unit the
+# budget as input delay, so unit layouts compose into one cycle at every
+# boundary. Ports of the block itself share the cycle with the logic outside
+# it. A design with no row in the table, the full ofg_top, is timed with the
+# block budgets on every port. Times are in ps.
+set block_input_delay  768
+set block_output_delay 768
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 
-# The driving unit launches from a flop and can add up to 30% of a cycle of logic
-set_input_delay -max 768 -clock clk -reference_pin $reference_pin $data_inputs
+if {[info exists ::env(OFG_PORT_BUDGETS)]} {
+  set budget_file $::env(OFG_PORT_BUDGETS)
+} else {
+  set budget_file [file join [file dirname [file normalize [info script]]] port_budgets.tcl]
+}
+if {![file exists $budget_file]} {
+  error "constraints.sdc: no port budget table $budget_file"
+}
+source $budget_file
+
+set design [current_design]
+array unset budgeted
+foreach {unit port direction delay driver} $ofg_port_budgets {
+  if {$unit ne $design} {
+    continue
+  }
+  set ports [get_ports -quiet $port]
+  if {[llength $ports] == 0} {
+    error "constraints.sdc: $design has no port $port of the budget table"
+  }
+  if {$direction eq "input"} {
+    set_input_delay -max $delay -clock clk -reference_pin $reference_pin $ports
+  } else {
+    set_output_delay -max $delay -clock clk -reference_pin $reference_pin $ports
+  }
+  set budgeted($port) 1
+}
+
+# Block ports, and every port of the full design
+foreach port_object $data_inputs {
+  if {![info exists budgeted([regsub {\[.*} [get_name $port_object] ""])]} {
+    set_input_delay -max $block_input_delay -clock clk -reference_pin $reference_pin $port_object
+  }
+}
+foreach port_object [all_outputs] {
+  if {![info exists budgeted([regsub {\[.*} [get_name $port_object] ""])]} {
+    set_output_delay -max $block_output_delay -clock clk -reference_pin $reference_pin \
+      $port_object
+  }
+}
+
 # The fastest ASAP7 flop switches about 32 ps after its clock at the fast
 # corner. The rest covers skew between the reference flop and the real driver.
 set_input_delay -min 20 -clock clk -reference_pin $reference_pin $data_inputs
-# The receiving unit can spend up to 30% of a cycle before its capture flop
-set_output_delay -max 768 -clock clk -reference_pin $reference_pin [all_outputs]
 # Hold time of a capture flop placed directly behind the port
 set_output_delay -min -10 -clock clk -reference_pin $reference_pin [all_outputs]
 
+# An output drives the first repeater of its route between units and about
+# 40 um of wire to it
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 10 [all_outputs]
