@@ -15,10 +15,12 @@ budget of its input plus the time that unit may spend on it.
 
 import argparse
 import json
+import os
 import re
 import subprocess
 import sys
 import tempfile
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -27,17 +29,18 @@ ROOT = Path(__file__).resolve().parent.parent
 # Budget rules, ps
 # ----------------------------------------------------------------------------
 PERIOD = 2560
-# A flop straight at the port: clock to output, the port buffer and the
-# repeated route across the die to the receiving unit
-REGISTERED = 640
-# Logic between the unit's flops and its port, and the same route
-FROM_LOGIC = 1280
-# Logic between an input and an output port of one unit
-THROUGH_LOGIC = 640
-# An input wired to an output port with no cell between them
-THROUGH_WIRE = 160
+# Repeated route between two units, port buffers included. The driver must
+# deliver a net this much before the receiver's input delay.
+ROUTE = 320
+# Clock to output of the launching flop and its wire to the port
+LAUNCH = 160
+# One level of two-input logic at the slow corner, with its wire
+LEVEL = 30
+# Arrivals are rounded up to this step, so that a small change of logic
+# depth seldom moves a budget
+GRID = 80
 # The receiver of any net keeps at least this much of the cycle
-RECEIVER_MIN = 640
+RECEIVER_MIN = 480
 # The release of the reset synchronizer, buffered over the die to each unit
 RESET = 1280
 # Ports of the block itself, shared with the logic outside it
@@ -57,8 +60,7 @@ PARAMS = {
 MACROS = ["fakeram7_64x256", "fakeram7_256x256", "fakeram7_128x64",
           "fakeram7_2048x39", "fakeram7_256x32", "fakeregfile_128x64"]
 
-SEQUENTIAL = re.compile(r"^\$(a?dff|dffe|adffe|sdff|sdffe|sdffce|dffsr|dffsre|"
-                        r"aldff|aldffe|dlatch|adlatch|dlatchsr|ff)$")
+FLOP = "<flop>"
 
 
 # ============================================================================
@@ -67,8 +69,9 @@ SEQUENTIAL = re.compile(r"^\$(a?dff|dffe|adffe|sdff|sdffe|sdffce|dffsr|dffsre|"
 def unit_netlist(unit, work):
     files = subprocess.run([str(ROOT / "syn" / "file_list.sh"), unit], check=True,
                            capture_output=True, text=True).stdout.split()
-    macro_libs = " ".join(
-        str(Path(flow_home()) / "platforms/asap7/lib/NLDM" / f"{m}.lib") for m in MACROS)
+    platform = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow")) / "platforms"
+    macro_libs = " ".join(str(platform / "asap7/lib/NLDM" / f"{m}.lib") for m in MACROS)
+    adders = platform / "common" / "lcu_kogge_stone.v"
     params = " ".join(f"-G {k}={v}" for k, v in PARAMS.get(unit, {}).items())
     out = work / f"{unit}.json"
     script = work / f"{unit}.ys"
@@ -77,28 +80,24 @@ def unit_netlist(unit, work):
         f"read_slang -DOFG_SYN_MACROS -DSYNTHESIS -I {ROOT}/rtl/include "
         f"--ignore-assertions --top {unit} {params} {' '.join(files)}\n"
         f"hierarchy -check -top {unit}\n"
-        "proc\nflatten\nopt_clean -purge\n"
+        f"synth -top {unit} -flatten -noabc -extra-map {adders}\n"
+        "opt -purge\n"
         f"write_json {out}\n")
     subprocess.run(["yosys", "-q", "-s", str(script)], check=True,
-                   env={"TMPDIR": "/tmp", "PATH": "/usr/local/bin:/usr/bin:/bin:"
-                        + str(Path(sys.executable).parent)})
+                   env=dict(os.environ, TMPDIR="/tmp"))
     return json.loads(out.read_text())["modules"][unit]
 
 
-def flow_home():
-    import os
-    return os.environ.get("FLOW_HOME", "/opt/orfs/flow")
+def levels(module):
+    """Returns {output port: {source: gate levels}} for one gate-level unit.
 
-
-def classify(module):
-    """Returns {output port: (kind, {input ports})} for one flattened unit.
-
-    kind is 'registered' when every bit comes straight from a flop or macro,
-    'wire' when it comes straight from input ports, 'logic' otherwise. The set
-    holds the input ports in the combinational cone of the port.
+    A source is an input port or FLOP (any flop, macro or constant). The
+    levels are the most two-input gates on a path from the source to the
+    port, inverters and buffers not counted.
     """
     driver = {}
-    inputs_of = {}
+    fanin = {}
+    weight = {}
     for name, cell in module["cells"].items():
         kind = cell["type"]
         dirs = cell.get("port_directions", {})
@@ -106,61 +105,66 @@ def classify(module):
                 if dirs.get(p) == "output" for b in bits if isinstance(b, int)]
         ins = [b for p, bits in cell["connections"].items()
                if dirs.get(p) == "input" for b in bits if isinstance(b, int)]
-        sequential = SEQUENTIAL.match(kind) is not None or not kind.startswith("$")
-        if kind.startswith("$mem"):
-            # an asynchronous read port depends on its address only
-            clocked = "1" in str(cell["parameters"].get("RD_CLK_ENABLE", "0"))
-            ins = [] if clocked else [
-                b for p in ("RD_ADDR", "RD_EN") for b in cell["connections"].get(p, [])
-                if isinstance(b, int)]
+        combinational = kind.startswith("$_") and "DFF" not in kind and "DLATCH" not in kind \
+            and "SR_" not in kind
         for bit in outs:
             driver[bit] = name
-        inputs_of[name] = [] if sequential else ins
+        fanin[name] = ins if combinational else None
+        weight[name] = 0 if kind in ("$_NOT_", "$_BUF_") else 1
 
-    port_bits = {}
+    sources = {}
     for port, info in module["ports"].items():
-        for bit in info["bits"]:
-            if isinstance(bit, int) and info["direction"] == "input":
-                port_bits[bit] = port
+        if info["direction"] == "input":
+            for bit in info["bits"]:
+                if isinstance(bit, int):
+                    sources[bit] = {port: 0}
+
+    memo = {}
+
+    def arrival(bit):
+        if not isinstance(bit, int):
+            return {FLOP: 0}
+        if bit in sources:
+            return sources[bit]
+        if bit in memo:
+            return memo[bit]
+        stack = [bit]
+        while stack:
+            current = stack[-1]
+            if current in memo or current in sources:
+                stack.pop()
+                continue
+            cell = driver.get(current)
+            if cell is None or fanin[cell] is None:
+                memo[current] = {FLOP: 0}
+                stack.pop()
+                continue
+            pending = [b for b in fanin[cell] if isinstance(b, int)
+                       and b not in memo and b not in sources]
+            if pending:
+                stack.extend(pending)
+                continue
+            result = {}
+            for b in fanin[cell]:
+                upstream = sources.get(b) if isinstance(b, int) and b in sources else (
+                    memo[b] if isinstance(b, int) else {FLOP: 0})
+                for source, depth in upstream.items():
+                    depth += weight[cell]
+                    if depth > result.get(source, -1):
+                        result[source] = depth
+            memo[current] = result or {FLOP: 0}
+            stack.pop()
+        return memo[bit]
 
     result = {}
     for port, info in module["ports"].items():
         if info["direction"] != "output":
             continue
-        reached = set()
-        kinds = set()
+        merged = {}
         for bit in info["bits"]:
-            if not isinstance(bit, int):
-                kinds.add("registered")
-                continue
-            if bit in port_bits:
-                kinds.add("wire")
-                reached.add(port_bits[bit])
-                continue
-            cell = driver.get(bit)
-            if cell is None:
-                kinds.add("registered")
-                continue
-            if not inputs_of[cell]:
-                kinds.add("registered")
-                continue
-            kinds.add("logic")
-            seen = {bit}
-            stack = [bit]
-            while stack:
-                current = stack.pop()
-                if current in port_bits:
-                    reached.add(port_bits[current])
-                    continue
-                source = driver.get(current)
-                if source is None:
-                    continue
-                for nxt in inputs_of[source]:
-                    if nxt not in seen:
-                        seen.add(nxt)
-                        stack.append(nxt)
-        kind = "logic" if "logic" in kinds else ("wire" if "wire" in kinds else "registered")
-        result[port] = (kind, reached)
+            for source, depth in arrival(bit).items():
+                merged[source] = max(merged.get(source, 0), depth)
+        result[port] = merged
     return result
 
 
@@ -192,39 +196,45 @@ def budgets(classes, wiring, top_inputs, top_outputs):
         for port, net in ports.items():
             if port in classes[unit] and net:
                 drivers[net] = (unit, port)
+    received = {net for unit, ports in wiring.items() if unit in classes
+                for port, net in ports.items() if port not in classes[unit]}
 
+    arrival = {}
     net_budget = {}
     for net in top_inputs:
         net_budget[net] = RESET if net == "rst_n" else EXTERNAL_IN
-    # the synchronized reset
     for unit, ports in wiring.items():
         if unit == "ofg_rst_sync":
-            for port, net in ports.items():
-                if port == "rst_out_n":
-                    net_budget[net] = RESET
+            net_budget[ports["rst_out_n"]] = RESET
 
     def solve(net, trail=()):
         if net in net_budget:
             return net_budget[net]
         if net in trail:
-            raise SystemExit(f"port_budgets: combinational loop through {' '.join(trail)}")
+            raise SystemExit(f"port_budgets: loop through {' '.join(trail + (net,))}")
         unit, port = drivers[net]
-        kind, reached = classes[unit][port]
-        upstream = [solve(wiring[unit][p], trail + (net,)) for p in reached
-                    if wiring[unit].get(p)]
-        if kind == "registered":
-            value = REGISTERED
-        elif not upstream:
-            value = FROM_LOGIC
-        else:
-            value = max(upstream) + (THROUGH_WIRE if kind == "wire" else THROUGH_LOGIC)
-            if kind == "logic":
-                value = max(value, FROM_LOGIC)
-        net_budget[net] = value
-        return value
+        latest = 0
+        for source, depth in classes[unit][port].items():
+            if source == FLOP:
+                start = LAUNCH
+            elif wiring[unit].get(source):
+                start = solve(wiring[unit][source], trail + (net,))
+            else:
+                continue
+            latest = max(latest, start + depth * LEVEL)
+        latest = -(-latest // GRID) * GRID
+        arrival[net] = latest
+        net_budget[net] = latest + ROUTE
+        return net_budget[net]
 
-    received = {net for unit, ports in wiring.items() if unit in classes
-                for port, net in ports.items() if port not in classes[unit]}
+    def describe(unit, port):
+        paths = classes[unit][port]
+        inputs = sorted(p for p in paths if p != FLOP)
+        if inputs:
+            return "through:" + ",".join(f"{p}/{paths[p]}" for p in inputs)
+        depth = paths.get(FLOP, 0)
+        return "flop" if depth == 0 else f"logic/{depth}"
+
     rows = []
     problems = []
     for unit in UNITS:
@@ -232,20 +242,19 @@ def budgets(classes, wiring, top_inputs, top_outputs):
             if port == "clk" or not net:
                 continue
             if port in classes[unit]:
-                kind, reached = classes[unit][port]
                 if net in top_outputs and net not in received:
-                    rows.append((unit, port, "output", EXTERNAL_OUT, kind))
+                    rows.append((unit, port, "output", EXTERNAL_OUT, describe(unit, port)))
                     continue
-                d = solve(net)
-                delay = PERIOD - d
+                budget = solve(net)
+                delay = PERIOD - arrival[net]
                 if net in top_outputs:
                     delay = max(delay, EXTERNAL_OUT)
-                rows.append((unit, port, "output", delay, kind))
-                if PERIOD - d < RECEIVER_MIN:
-                    problems.append(f"{unit}.{port} leaves {PERIOD - d} ps to its receivers")
+                rows.append((unit, port, "output", delay, describe(unit, port)))
+                if PERIOD - budget < RECEIVER_MIN:
+                    problems.append(f"{unit}.{port} reaches its receivers at {budget} ps")
             else:
-                d = solve(net) if net in drivers or net in net_budget else EXTERNAL_IN
-                rows.append((unit, port, "input", d, "reset" if port == "rst_n" else ""))
+                budget = solve(net) if net in drivers or net in net_budget else EXTERNAL_IN
+                rows.append((unit, port, "input", budget, "reset" if port == "rst_n" else "-"))
     return rows, problems
 
 
@@ -269,7 +278,7 @@ def write_table(rows, path):
         "set ofg_port_budgets {",
     ]
     for unit, port, direction, delay, kind in rows:
-        lines.append(f"  {unit:8} {port:28} {direction:6} {delay:5} {kind or '-'}")
+        lines.append(f"  {unit:8} {port:28} {direction:6} {delay:5} {kind}")
     lines.append("}")
     path.write_text("\n".join(lines) + "\n")
 
@@ -277,19 +286,16 @@ def write_table(rows, path):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", default=str(ROOT / "syn" / "pnr" / "port_budgets.tcl"))
-    parser.add_argument("--classes", help="write the per-port classes as JSON")
+    parser.add_argument("--classes", help="write the gate levels of every output as JSON")
+    parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
 
-    classes = {}
     with tempfile.TemporaryDirectory(dir="/tmp") as work:
-        for unit in UNITS:
-            module = unit_netlist(unit, Path(work))
-            classes[unit] = classify(module)
-            print(f"{unit}: {len(classes[unit])} outputs", file=sys.stderr)
+        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            netlists = dict(zip(UNITS, pool.map(lambda u: unit_netlist(u, Path(work)), UNITS)))
+    classes = {unit: levels(netlists[unit]) for unit in UNITS}
     if args.classes:
-        Path(args.classes).write_text(json.dumps(
-            {u: {p: [k, sorted(r)] for p, (k, r) in c.items()} for u, c in classes.items()},
-            indent=1))
+        Path(args.classes).write_text(json.dumps(classes, indent=1, sort_keys=True))
 
     ins, outs = top_ports()
     rows, problems = budgets(classes, top_wiring(), ins, outs)
