@@ -174,7 +174,7 @@ that fails decides the datagram's one count.
        destination port equal to UDP_PORT
      - Datagram dropped, FILTER count
    * - Truncation
-     - Frame holds at least the IP total length
+     - Frame holds the IP total length and the four FCS bytes after it
      - Frame bad
 
 A datagram that passes the header checks is admitted only if the payload FIFO
@@ -186,12 +186,14 @@ A frame is bad when its FCS, control characters, length or truncation check
 fails. Its messages are still evaluated, and every trigger of the frame is
 cancelled (section 7.4). State updates of its messages are not undone.
 
-A frame that ends before its IP total length (a cut or runt frame) fails the
-truncation check. Every byte that arrived before the frame's end is UDP
-payload, up to the IP total length, and this includes the four bytes that a
-complete frame carries as its FCS. The payload is forwarded as it arrives, so
-those bytes have been passed on before the end shows where the frame stops.
-The messages of a cut frame follow section 4.2.
+A frame that ends before its IP total length plus the four FCS bytes (a cut
+or runt frame) fails the truncation check. A frame that ends 0 to 3 bytes
+after its IP total length is therefore cut, because it has no room for its
+FCS. Every byte that arrived before the frame's end is UDP payload, up to the
+IP total length, and this includes the four bytes that a complete frame
+carries as its FCS. The payload is forwarded as it arrives, so those bytes
+have been passed on before the end shows where the frame stops. The messages
+of a cut frame follow section 4.2.
 
 A frame also ends at the first control character other than ``/E/``, in any
 lane, that comes before its ``/T/``. A 10GBASE-R receiver ends a frame this
@@ -1154,9 +1156,9 @@ control-character, length and truncation checks of section 4.1. A frame that
 ends without ``/T/`` counts under 2. The truncation check applies only to a
 datagram that passed the IPv4 header, UDP and destination checks, because its
 IP total length is trusted only then. Such a frame that ends before its IP
-total length counts under 44, whether or not it was admitted. A bad frame
-counts once under every reason that applies (1, 2, 3 and 44). A frame with a
-bad preamble counts under 0 and 4 only. Counter 0 therefore equals counter 43
+total length plus the four FCS bytes counts under 44, whether or not it was
+admitted. A bad frame counts once under every reason that applies (1, 2, 3
+and 44). A frame with a bad preamble counts under 0 and 4 only. Counter 0 therefore equals counter 43
 plus the bad frames plus the frames with a bad preamble.
 
 A frame that ends before the last byte of its UDP length field gets no
@@ -1262,7 +1264,7 @@ exactly once under 4, 5, 6 or 7.
    * - 43
      - Frame good
    * - 44
-     - Frame cut short (ends before its IP total length)
+     - Frame cut short (ends before its IP total length plus four FCS bytes)
 
 8.2 Interrupts
 --------------

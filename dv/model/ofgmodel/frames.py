@@ -83,9 +83,10 @@ def rx_check(frame, config, error_character=False):
     /T/ or the first other control character that is not /E/ (see received).
     error_character marks a frame with /E/ or one ended by such a character.
     payload_at is the frame byte offset of the first UDP payload byte. A frame
-    that ends before its IP total length is bad, and every byte up to its end
-    is payload, the four bytes taken as its FCS included, because cut-through
-    has forwarded them before the end is seen.
+    that ends before its IP total length plus the four FCS bytes is bad, and
+    every byte up to its end is payload up to the IP total length, the four
+    bytes taken as its FCS included, because cut-through has forwarded them
+    before the end is seen.
     """
     frame = bytes(frame)
     size = len(frame)
