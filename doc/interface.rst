@@ -778,7 +778,8 @@ these hold:
 * it is buy or sell,
 * the message is mapped, its slot is enabled, and it carries none of the
   flags ABORT, UNKNOWN, NO_MODEL or CANARY,
-* the slot's group regulator and the global regulator each hold a token,
+* the slot's group regulator and the global regulator each hold a token at
+  the start of the cycle, before that cycle's refill,
 * the engine is not halted,
 * no trigger waits behind the output stage (section 7.3), and the output
   stage holds no trigger or its trigger completes its handshake in this
