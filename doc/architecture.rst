@@ -956,9 +956,10 @@ csr counts the urgent commands (``mdl_rollback``, and ``mdl_commit`` with
 force) in the model queue. The count rises at the doorbell and falls when mdl
 takes the command from the offer register. The flag ``csr_mdl_urgent`` is a
 register loaded with the count after this cycle's take and before this
-cycle's doorbell. It therefore rises two cycles after the doorbell write
-(the cycle after BVALID rises) and falls in the cycle after mdl takes the last
-urgent command, before mdl can take another command.
+cycle's doorbell. It therefore rises two cycles after the doorbell write, in
+the cycle after the first cycle in which BVALID is high, and falls in the
+cycle after mdl takes the last urgent command, before mdl can take another
+command.
 
 The statistics sources are registered once at the csr boundary and counted in
 the next cycle. csr counts the retire stream (``fsb_log_*``), the trigger
@@ -1033,7 +1034,7 @@ valid/ready unless the table says there is no back-pressure.
    * - csr, mdl
      - Urgent flag (``csr_mdl_urgent``)
      - Register, high while an urgent command is queued, from the cycle after
-       BVALID of its doorbell, no handshake
+       the first cycle in which BVALID of its doorbell is high, no handshake
    * - fsb, log and csr
      - Retire stream (``fsb_log_*``)
      - One beat per live message, in message order, no back-pressure

@@ -1995,8 +1995,9 @@ byte is 0.
 ``mdl_rollback`` and ``mdl_commit`` with ``force`` set are urgent. csr counts
 the urgent commands in its queue from their doorbell until mdl takes them,
 whether they are later refused or not. The stop cycle s of an urgent command
-is the cycle after BVALID of its doorbell write rises. From cycle s until mdl
-takes the last urgent command, no canary starts, and a running canary stops:
+is the cycle after the first cycle in which BVALID of its doorbell write is
+high. From cycle s until mdl takes the last urgent command, no canary starts,
+and a running canary stops:
 
 * A vector that has not taken its last landing slot by cycle s is abandoned
   through its abort event, as at a frame start, and is not run again. A vector
