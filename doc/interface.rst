@@ -136,11 +136,13 @@ queue and FIFO is empty. Registers take the reset values of section 8.
 
 A frame starts with ``/S/`` (0xFB) in lane 0 or lane 4, followed by six
 preamble bytes 0x55 and the SFD 0xD5, and ends with ``/T/`` (0xFD) in any lane.
-A frame with a bad preamble is not received and gets no datagram checks. It
-counts under counters 0 and 4 (section 8.1). The table lists the checks
-applied to every frame. The datagram checks (VLAN, IPv4 header, UDP length
-and destination) are applied in the order of the table, and the first one
-that fails decides the datagram's one count.
+A frame is received after a gap of 5 bytes or more from the end character to
+``/S/`` (IEEE 802.3, clause 4.4.2). A frame with a bad preamble is not
+received and gets no datagram checks. It counts under counters 0 and 4
+(section 8.1). The table lists the checks applied to every frame. The
+datagram checks (VLAN, IPv4 header, UDP length and destination) are applied
+in the order of the table, and the first one that fails decides the
+datagram's one count.
 
 .. list-table::
    :header-rows: 1
