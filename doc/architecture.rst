@@ -281,7 +281,9 @@ the framer has seen the word with its last byte, and the ready entries up to
 the first one that is not make the beat. A beat therefore lands up to eight
 entries of one message, across receive words and rows. A message ends when all
 its entries have landed and its last body byte has arrived, and the next
-message is walked in the following cycle. Field select reads the word with the
+message is walked in the following cycle. A message of unknown type, without
+a bank or refused by a check lands nothing and ends in the cycle its walk
+starts, without waiting for its body. Field select reads the word with the
 last byte and the word before it, from the ring or straight from rx (cycle 1),
 the quantizer offset is subtracted in cycle 2, and shift and saturation in
 cycle 3 are the landing. Eight quantizer copies give eight reads per cycle.

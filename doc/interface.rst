@@ -677,7 +677,9 @@ A leaf is a signed 16-bit value. The score is the signed 24-bit sum of the exit
 leaves of all trees. The profile holds a buy threshold B and a sell threshold
 S, with S < B. The decision on the score is buy when score ≥ B, sell when
 score ≤ S, and none otherwise. A message that is aborted before it is decided,
-of unknown type or without an active bank gets decision none.
+of unknown type or without an active bank gets decision none. A message with
+no active bank, of unknown type or refused by a check is decided none after
+its check has fixed the outcome, which can be before its last byte arrives.
 
 The block keeps a lower bound L and an upper bound U per message. They start at
 the sums of every tree's minimum and maximum leaf, and each exit moves them by
@@ -2205,9 +2207,11 @@ The table gives the outcome wherever two requests can meet on one resource.
      - With no decision waiting, the decision of the older message is taken
        first and the other one cycle later (section 6.3). Each is offered in
        the cycle it is taken when its key lookup has returned. A decision
-       none given by an abort, or at the end of a message that is not
-       evaluated, can be taken in the same cycle as another decision, and it
-       is not offered.
+       none given by an abort can be taken in the same cycle as another
+       decision, and it is not offered. The same holds for the decision none
+       of a message with no active bank, of unknown type or refused by a
+       check, which is taken after its check has fixed the outcome and can
+       come before its last byte arrives (section 6.3).
    * - Log writes against image or canary reads on ``m_axi``
      - Writes use AW, W and B and reads use AR and R, so neither waits for the
        other. Their order in host memory is free.
