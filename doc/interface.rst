@@ -935,8 +935,9 @@ own frame's status. An ``eng_halt`` while the engine is halted and an
 ============
 
 The AXI4-Lite port decodes the byte addresses in the table. Every register is
-32 bits wide and word aligned. An access to an unlisted address returns SLVERR,
-a read of it returns 0 and a write has no effect.
+32 bits wide and word aligned. Address bits 1:0 are ignored. An access to an
+unlisted address returns SLVERR, a read of it returns 0 and a write has no
+effect.
 
 .. list-table::
    :header-rows: 1
