@@ -1199,7 +1199,8 @@ exactly once under 4, 5, 6 or 7.
    * - 7
      - Datagram admitted
    * - 8
-     - Message started
+     - Message started (every message that gets a context, also one without
+       an active bank, of unknown type or refused by a check)
    * - 9
      - Message of unknown type
    * - 10
