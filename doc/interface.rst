@@ -226,8 +226,8 @@ layouts. A payload shorter than the feed header carries no message and counts
 only under counters 7 and 13.
 
 A length prefix of 0 ends the datagram's messages, and the rest of the payload
-is ignored. A message whose prefix is not complete at the end of the payload
-gets no context and no decision.
+is ignored. A message whose prefix is not complete at the end of the payload,
+or at the last byte of a cut frame, gets no context and no decision.
 
 Every other message is checked before any of its features lands. The checks
 are applied in the order of the table below, and the first one that applies
