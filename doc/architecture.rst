@@ -968,10 +968,10 @@ the next cycle. csr counts the retire stream (``fsb_log_*``), the trigger
 stream handshakes for confirm records, the status words entering the FIFO and
 epoch changes of ``mdl_csr_engine`` itself, and takes the other counts from the
 event vectors of rx, msg, trg and log. The 43 counters are flops with one
-incrementer each. The log written counter adds the length of the acknowledged
-burst. The read data is selected straight from the address and registered.
-The log ring registers are held here and drive ofg_log. Base and size take
-writes only while the log is off and idle.
+incrementer each. The log written counter adds the length of a burst whose
+write response moves the write index. The read data is selected straight from
+the address and registered. The log ring registers are held here and drive
+ofg_log. Base and size take writes only while the log is off and idle.
 
 3. Unit interfaces
 ==================

@@ -1252,7 +1252,7 @@ exactly once under 4, 5, 6 or 7.
    * - 33
      - Confirm record sent (at its handshake)
    * - 34
-     - Log record written (at the write response)
+     - Log record written (at a write response that moves the write index)
    * - 35
      - Log record dropped, ring full
    * - 36
