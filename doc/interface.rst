@@ -1548,12 +1548,12 @@ The opcodes are listed in the table.
 9.3 Status word
 ---------------
 
-A status word has bit 31 set, the opcode in bits 27:24, the tag in bits 23:16,
-the result code in bits 15:8 and a detail byte in bits 7:0. The detail byte is
-the way for an ``inst_map`` answered OK, the regulator index for ``reg_set``,
-the opcode byte for BAD_OPCODE, bits 7:0 of the vector index for MISMATCH and
-bits 7:0 of the vectors compared for STOPPED, and 0 otherwise. The codes are
-listed in the table.
+A status word has bit 31 set, the opcode bits 3:0 in bits 27:24, the tag in
+bits 23:16, the result code in bits 15:8 and a detail byte in bits 7:0. The
+detail byte is the way for an ``inst_map`` answered OK, the regulator index
+for ``reg_set``, the opcode byte for BAD_OPCODE, bits 7:0 of the vector index
+for MISMATCH and bits 7:0 of the vectors compared for STOPPED, and 0
+otherwise. The codes are listed in the table.
 
 .. list-table::
    :header-rows: 1
