@@ -89,10 +89,12 @@ every make target with what it needs.
 The table gives every target of the requirements, measured on Verilator
 5.052 with the bound checkers on. Latency is counted from the XGMII cycle that
 carries the last byte of the last feature the decision needed to the cycle in
-which the trigger's `tvalid` rises. The latency, throughput and score tests
-fail when their target is missed, so these targets held for the traffic they
-send in the CI run of commit a185b46. The worst figures are those printed on
-the commit named first.
+which the trigger's `tvalid` rises. For an early decision, the features it
+needed are those on the paths of the trees that had exited when the bounds
+fixed it. The latency, throughput and score tests fail when their target is
+missed, so these targets held for the traffic they send in the CI run of
+commit a185b46. The worst figures are those printed on the commit named
+first.
 
 | Target | Requirement | Measured | Commit | Make target |
 | --- | --- | --- | --- | --- |
