@@ -1051,7 +1051,11 @@ valid/ready unless the table says there is no back-pressure.
 -----------
 
 Cycle 0 is the receive cycle carrying the last byte of the last feature the
-decision needs. The table gives the designed pipeline.
+decision needs. For a derived feature this is the last byte of its source
+field, the key or, for selects 3 and 4 with a later price, the price. The
+table gives the base pipeline, which holds for a field whose data item is
+presented in cycle 1, after its message's first landing beat, with records
+that are first in their lanes.
 
 .. list-table::
    :header-rows: 1
@@ -1083,17 +1087,78 @@ decision needs. The table gives the designed pipeline.
 
 Resolution and exit selection are registered separately, because resolving a
 tree and picking the two oldest contexts in one cycle is about 30 gate levels.
-The decision in the leaf read cycle wins that cycle back, so the base ends with
-``tvalid`` in cycle 10, one cycle under the plan. Derived features land in cycle 6,
-three cycles after the fields of their receive word (map read, compare with
-the slot registered, state read, derive), within the plan's budget, and every
-derived feature of a message lands in that one beat. The bounds, the
-threshold tests and the decision fit in the leaf read cycle, which takes one
-cycle off the plan's base, and a buy or sell whose map result is already in
-fsb is admitted in the next cycle. A decision that meets another in acc, or a
-buy or sell that waits for its map result, adds the cycles it waits. Each
-record of the same lane evaluated ahead of the needed one adds one cycle. The
-measured figures are given in the README with the test that measured them.
+The bounds, the threshold tests and the decision fit in the leaf read cycle,
+which wins that cycle back, so a buy or sell whose map result is already in
+fsb is admitted in cycle 9 and leaves with ``tvalid`` in cycle 10.
+
+The terms in the table add to the base. The first five follow from the
+message alone. The next two are waits for other messages, which arise at
+line rate, and the last is the wait for the key lookup.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Cycles added
+     - Cause
+   * - Data item window
+     - 0 or 1
+     - A data item is presented only when its 8-byte window of payload
+       closes (interface specification, section 4.5). A field whose last
+       byte arrives a word before its window closes is presented with the
+       next word, so its field select is in cycle 2.
+   * - First landing beat
+     - 0 to 2, one more with constants
+     - The first landing beat of a message is held four cycles after the
+       framer takes the data item with the type byte, two cycles later than
+       a field of that item would land. A field that ends in the type byte's
+       item lands in cycle 5, and one in the next item in cycle 4. A
+       template with constants lands them in that beat and its fields from
+       the next cycle on.
+   * - Derived features
+     - 3
+     - Derived features land three cycles after their source field (map
+       read, compare with the slot registered, state read, derive), so in
+       cycle 6 when the source lands in cycle 3, and every derived feature of
+       a message lands in that one beat. A wait of the source field carries
+       over, and passes of earlier messages in ist can delay the beat
+       further.
+   * - Lane sharing
+     - 0 to 3
+     - Lane i of a group holds records i, i + 32, i + 64 and i + 96 and
+       compares one record per cycle. When several features land in one
+       beat, their records share the group's 32 lanes, so a lane compares up
+       to four records in turn. Each record of the same lane compared ahead
+       of the needed one adds one cycle.
+   * - Leaf memories
+     - 0 to 3
+     - A group exits at most one tree of each leaf memory per cycle, so the
+       eight trees of a shape-0 group that resolve together exit over four
+       cycles and the four of a shape-1 group over two. Shapes 2 and 3 add
+       nothing.
+   * - Earlier landings
+     - Waits
+     - A record waits while records of earlier landings are pending in its
+       lane, and of two landings in one cycle the fields and constants go
+       ahead of the derived features. A lane with records of a third context
+       waits while two older contexts have records in the group.
+   * - Exits and decisions
+     - Waits
+     - Trees of at most two messages exit in one cycle, the oldest first,
+       and acc takes one decision per cycle. A decision that meets another
+       waits for its turn.
+   * - Map result
+     - Waits
+     - A buy or sell whose map result has not reached fsb waits for it.
+
+The terms add up. Take shape 2 (32 trees of depth 6) and a template without
+constants whose key ends in the type byte's data item, presented in cycle 1,
+and feeds four derived features of 504 nodes each, so that their beat covers
+all 126 records of every group. The key lands in cycle 5, the derived beat in
+cycle 8, the last of four records per lane is compared in cycle 12, and
+``tvalid`` rises in cycle 18, two cycles over the 16-cycle target for up to
+32 trees. The measured figures are given in the README with the test that
+measured them.
 
 4.2 Throughput
 --------------
