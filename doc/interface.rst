@@ -1118,8 +1118,9 @@ edge is received with the new FEED, UDP_PORT, VLAN, GROUP_EN and GROUP0 to
 GROUP7. A frame in progress at the write, or a datagram still in the payload
 FIFO, can be handled with the old values, the new ones or both.
 
-A write changes only the bytes whose wstrb bit is set. A write to a register
-of access RO, or RO with pop, is answered OKAY and has no effect. A read of
+A write changes only the bytes whose wstrb bit is set. The push of a
+DOORBELL write and the ring restart of a LOG_SIZE write take place whatever
+wstrb holds. A write to a register of access RO, or RO with pop, is answered OKAY and has no effect. A read of
 DOORBELL returns 0 with OKAY and pushes nothing, and only a read of STATUS
 removes a status word. Bits that the table does not name are reserved. They
 read 0, and writing them has no effect.
