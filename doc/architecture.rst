@@ -967,7 +967,7 @@ The statistics sources are registered once at the csr boundary and counted in
 the next cycle. csr counts the retire stream (``fsb_log_*``), the trigger
 stream handshakes for confirm records, the status words entering the FIFO and
 epoch changes of ``mdl_csr_engine`` itself, and takes the other counts from the
-event vectors of rx, msg, trg and log. The 43 counters are flops with one
+event vectors of rx, msg, trg and log. The 45 counters are flops with one
 incrementer each. The log written counter adds the length of a burst whose
 write response moves the write index. The read data is selected straight from
 the address and registered. The log ring registers are held here and drive

@@ -1120,9 +1120,9 @@ FIFO, can be handled with the old values, the new ones or both.
 
 A write changes only the bytes whose wstrb bit is set. The push of a
 DOORBELL write and the ring restart of a LOG_SIZE write take place whatever
-wstrb holds. A write to a register of access RO, or RO with pop, is answered OKAY and has no effect. A read of
-DOORBELL returns 0 with OKAY and pushes nothing, and only a read of STATUS
-removes a status word. Bits that the table does not name are reserved. They
+wstrb holds. A write to a register of access RO, or RO with pop, is answered
+OKAY and has no effect. A read of DOORBELL returns 0 with OKAY and pushes
+nothing, and only a read of STATUS removes a status word. Bits that the table does not name are reserved. They
 read 0, and writing them has no effect.
 
 8.1 Statistics
