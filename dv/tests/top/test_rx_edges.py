@@ -4,7 +4,7 @@
 # ============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import RisingEdge
 
 from ofgmodel.feed import build_payload
 from ofgmodel.frames import fcs, rx_check, udp_frame, with_fcs
