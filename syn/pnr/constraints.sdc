@@ -50,16 +50,22 @@ if {![file exists $budget_file]} {
 }
 source $budget_file
 
+# Ports by name without the bit index, because synthesis may split buses
+array unset ports_by_name
+foreach port_object [concat [all_inputs] [all_outputs]] {
+  lappend ports_by_name([regsub {\[.*} [get_name $port_object] ""]) $port_object
+}
+
 set design [current_design]
 array unset budgeted
 foreach {unit port direction delay driver} $ofg_port_budgets {
   if {$unit ne $design} {
     continue
   }
-  set ports [get_ports -quiet $port]
-  if {[llength $ports] == 0} {
+  if {![info exists ports_by_name($port)]} {
     error "constraints.sdc: $design has no port $port of the budget table"
   }
+  set ports $ports_by_name($port)
   if {$direction eq "input"} {
     set_input_delay -max $delay -clock clk -reference_pin $reference_pin $ports
   } else {
