@@ -85,9 +85,12 @@ def report(tb, runs):
     limit = latency_limit(runs.shape)
     assert runs.samples, f"{runs.case}: no trigger latency measured"
     for index, layout in enumerate(runs.profiles):
-        own = [sample.latency for sample in runs.samples if sample.profile == index]
+        own = [sample for sample in runs.samples if sample.profile == index]
+        slowest = max(own, key=lambda sample: sample.latency)
         measure(tb, "latency_profile", shape=runs.shape, case=runs.case, profile=index,
-                worst=max(own), count=len(own), limit=limit, **layout)
+                worst=slowest.latency, count=len(own), limit=limit, seq=f"{slowest.seq:#x}",
+                body_at=slowest.body_at, needed_byte=slowest.needed_byte, lane=slowest.lane,
+                **layout)
     latencies = [sample.latency for sample in runs.samples]
     worst = max(runs.samples, key=lambda sample: sample.latency)
     measure(tb, "latency", shape=runs.shape, case=runs.case, worst=worst.latency,
@@ -246,8 +249,9 @@ class Layout:
 def limit_layout(rng, mode, extent_limit):
     """Template with a derived beat on the key and a beat of fields in one item.
 
-    The key ends in the type byte's data item. Mode derived keeps the derived
-    beat on the key alone, and the other modes may add a select on the price.
+    The key ends in the type byte's data item. Modes item and both may add a
+    select on the price, and the derived modes keep the derived beat on the
+    key alone, all_derived with all four selects that need no price.
     """
     features = iter(range(FEATURES - 1))
     quantizers = [(0, 0)] * FEATURES
@@ -273,8 +277,11 @@ def limit_layout(rng, mode, extent_limit):
         position += width
 
     # derived beat
-    selects = rng.sample(DERIVED_SELECTS, rng.randint(3 if mode == "derived" else 2, 4))
-    if has_price and mode != "derived" and rng.random() < 0.3:
+    if mode == "all_derived":
+        selects = list(DERIVED_SELECTS)
+    else:
+        selects = rng.sample(DERIVED_SELECTS, rng.randint(3 if mode == "derived" else 2, 4))
+    if has_price and mode in ("item", "both") and rng.random() < 0.3:
         selects.append(rng.choice((3, 4)))
     derived = []
     for select in selects:
@@ -361,7 +368,7 @@ def limit_ensemble(rng, shape, counts, spans, clustered):
     return Ensemble(shape, trees)
 
 
-MODES = ("derived", "item", "both", "derived")
+MODES = ("derived", "item", "both", "all_derived")
 
 
 def limit_profile(shape, seed, index, extent_limit):
@@ -369,7 +376,7 @@ def limit_profile(shape, seed, index, extent_limit):
     rng = random.Random(seed * 1000 + index)
     mode = MODES[index % len(MODES)]
     layout = limit_layout(rng, mode, extent_limit)
-    if mode == "derived":
+    if mode in ("derived", "all_derived"):
         heavy = list(layout.derived)
     elif mode == "item" and len(layout.item_fields) >= 3:
         heavy = rng.sample(layout.item_fields, min(len(layout.item_fields), rng.randint(3, 4)))
