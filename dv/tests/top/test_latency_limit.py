@@ -88,7 +88,8 @@ def report(tb, runs):
         own = [sample for sample in runs.samples if sample.profile == index]
         slowest = max(own, key=lambda sample: sample.latency)
         measure(tb, "latency_profile", shape=runs.shape, case=runs.case, profile=index,
-                worst=slowest.latency, count=len(own), limit=limit, seq=f"{slowest.seq:#x}",
+                worst=slowest.latency, count=len(own), limit=limit,
+                over=sum(sample.latency > limit for sample in own), seq=f"{slowest.seq:#x}",
                 body_at=slowest.body_at, needed_byte=slowest.needed_byte, lane=slowest.lane,
                 **layout)
     latencies = [sample.latency for sample in runs.samples]
@@ -105,6 +106,14 @@ def report(tb, runs):
                 latency=worst.latency)
     assert not slow, f"{runs.case}: {len(slow)} of {len(latencies)} triggers over {limit} " \
                      f"cycles, worst {worst.latency} (profile {worst.profile}, seq {worst.seq:#x})"
+
+
+def node_counts(ensemble):
+    counts = {}
+    for tree in ensemble.trees:
+        for feature in tree.features[1:]:
+            counts[feature] = counts.get(feature, 0) + 1
+    return counts
 
 
 async def send_isolated(tb, frame, lane4=False):
@@ -150,12 +159,13 @@ async def finish_profile(tb, runs, index, messages):
 # ============================================================================
 DERIVED_SELECTS = (0, 1, 2, 5)
 DERIVED_FEATURES = (0, 1, 2, 3)
+KEY_AT = 1
 PRICE_AT = 5
 PRICE_WIDTH = 4
 
 
 def derived_on_key_type():
-    entries = [key_entry(1),
+    entries = [key_entry(KEY_AT),
                field_entry(PRICE_AT, PRICE_WIDTH, feature=KEY_FEATURE, land=False,
                            role=ROLE_PRICE, signed=True)]
     entries += [derived_entry(select, feature)
@@ -201,7 +211,8 @@ async def test_latency_derived_on_key_depth6(dut):
                           tb.model.feed)
         await send_isolated(tb, tb.datagram(0x800 + index, [body]))
     await finish_profile(tb, runs, 0, 24)
-    assert all(sample.needed_byte == KEY_WIDTH and sample.lane == 0 for sample in runs.samples)
+    key_last = KEY_AT + KEY_WIDTH - 1
+    assert all(sample.needed_byte == key_last and sample.lane == 0 for sample in runs.samples)
     report(tb, runs)
 
 
@@ -222,14 +233,6 @@ async def test_latency_derived_on_key_line_rate_depth6(dut):
 # ============================================================================
 # Random profiles at the node limit
 # ============================================================================
-def node_counts(ensemble):
-    counts = {}
-    for tree in ensemble.trees:
-        for feature in tree.features[1:]:
-            counts[feature] = counts.get(feature, 0) + 1
-    return counts
-
-
 def item_end(byte):
     """Last body byte in the data item of body byte byte, for a datagram's first message."""
     return (FIRST_BODY_AT + byte) // ITEM_BYTES * ITEM_BYTES + ITEM_BYTES - 1 - FIRST_BODY_AT
@@ -399,7 +402,6 @@ def limit_profile(shape, seed, index, extent_limit):
                      derived=len(layout.derived), item_fields=len(layout.item_fields),
                      extent=layout.extent)
     return profile, layout, described
-
 
 
 # ============================================================================
