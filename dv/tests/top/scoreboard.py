@@ -104,6 +104,7 @@ class Scoreboard:
         self.triggers.clear()
         self.handshakes.clear()
         self.closed_frames.clear()
+        self.latencies.clear()
         self.last_index = -1
         self.last_closed = -1
         self.halt_cycle = None
