@@ -25,10 +25,10 @@ module ofg_cover (
     input wire [ 5:0] msg_fsb_end_flags,
 
     // instrument map results
-    input wire        ist_fsb_done_valid,
-    input wire [ 2:0] ist_fsb_done_ctx,
-    input wire [11:0] ist_fsb_done_slot,
-    input wire        ist_fsb_done_mapped,
+    input wire        ist_fsb_map_valid,
+    input wire [ 2:0] ist_fsb_map_ctx,
+    input wire [11:0] ist_fsb_map_slot,
+    input wire        ist_fsb_map_mapped,
     input wire        ist_slot_hazard,
 
     // contexts and decisions
@@ -121,8 +121,8 @@ module ofg_cover (
         decided_q[acc_fsb_dec_ctx]       <= 1'b1;
         decided_early_q[acc_fsb_dec_ctx] <= acc_fsb_dec_early;
       end
-      if (ist_fsb_done_valid) begin
-        map_done_q[ist_fsb_done_ctx] <= 1'b1;
+      if (ist_fsb_map_valid) begin
+        map_done_q[ist_fsb_map_ctx] <= 1'b1;
       end
       if (mdl_fsb_cny_land_valid) begin
         vector_landed_q[mdl_fsb_cny_land_ctx] <= 1'b1;
@@ -182,11 +182,11 @@ module ofg_cover (
         last_seq_valid_q <= 1'b1;
         last_seq_q       <= fsb_trg_seq;
       end
-      if (ist_fsb_done_valid) begin
-        last_map_valid_q <= ist_fsb_done_mapped;
-        last_map_slot_q  <= ist_fsb_done_slot;
-        last_map_frame_q <= frame_q[ist_fsb_done_ctx];
-        last_map_ctx_q   <= ist_fsb_done_ctx;
+      if (ist_fsb_map_valid) begin
+        last_map_valid_q <= ist_fsb_map_mapped;
+        last_map_slot_q  <= ist_fsb_map_slot;
+        last_map_frame_q <= frame_q[ist_fsb_map_ctx];
+        last_map_ctx_q   <= ist_fsb_map_ctx;
       end
       reads_open_q <= reads_open_q + 5'(read_issue) - 5'(read_end);
     end
@@ -229,9 +229,9 @@ module ofg_cover (
 
   c_same_slot_across_datagrams :
   cover property (@(posedge clk) disable iff (!rst_n)
-      ist_fsb_done_valid && ist_fsb_done_mapped && last_map_valid_q
-      && ist_fsb_done_slot == last_map_slot_q && ist_fsb_done_ctx == last_map_ctx_q + 3'd1
-      && frame_q[ist_fsb_done_ctx] != last_map_frame_q);
+      ist_fsb_map_valid && ist_fsb_map_mapped && last_map_valid_q
+      && ist_fsb_map_slot == last_map_slot_q && ist_fsb_map_ctx == last_map_ctx_q + 3'd1
+      && frame_q[ist_fsb_map_ctx] != last_map_frame_q);
 
   wire [7:0] set_tokens = trg_bucket_tokens[trg_cmd_index*8+:8];
 
@@ -261,7 +261,7 @@ module ofg_cover (
   c_decision_before_map_result :
   cover property (@(posedge clk) disable iff (!rst_n)
       acc_fsb_dec_valid && acc_fsb_dec_decision != OFG_DEC_NONE && !map_done_q[acc_fsb_dec_ctx]
-      && !(ist_fsb_done_valid && ist_fsb_done_ctx == acc_fsb_dec_ctx));
+      && !(ist_fsb_map_valid && ist_fsb_map_ctx == acc_fsb_dec_ctx));
 
   c_decision_out_of_order :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -404,10 +404,10 @@ bind ofg_top ofg_cover u_cover (
     .msg_fsb_end_valid      (msg_fsb_end_valid),
     .msg_fsb_end_ctx        (msg_fsb_end_ctx),
     .msg_fsb_end_flags      (msg_fsb_end_flags),
-    .ist_fsb_done_valid     (ist_fsb_done_valid),
-    .ist_fsb_done_ctx       (ist_fsb_done_ctx),
-    .ist_fsb_done_slot      (ist_fsb_done_slot),
-    .ist_fsb_done_mapped    (ist_fsb_done_mapped),
+    .ist_fsb_map_valid      (ist_fsb_map_valid),
+    .ist_fsb_map_ctx        (ist_fsb_map_ctx),
+    .ist_fsb_map_slot       (ist_fsb_map_slot),
+    .ist_fsb_map_mapped     (ist_fsb_map_mapped),
     .ist_slot_hazard        (u_ist.s2_wasted_q),
     .fsb_ctx_alloc_valid    (fsb_ctx_alloc_valid),
     .fsb_ctx_alloc_ctx      (fsb_ctx_alloc_ctx),

@@ -25,13 +25,15 @@ module ofg_fsb_mapped_fv (
     mdl_fsb_cny_end_ctx,
     mdl_fsb_cny_end_count,
     mdl_fsb_cny_end_flags,
+    ist_fsb_map_valid,
+    ist_fsb_map_ctx,
+    ist_fsb_map_slot,
+    ist_fsb_map_mapped,
+    ist_fsb_map_enable,
+    ist_fsb_map_rgroup,
     ist_fsb_done_valid,
     ist_fsb_done_ctx,
     ist_fsb_done_count,
-    ist_fsb_done_slot,
-    ist_fsb_done_mapped,
-    ist_fsb_done_enable,
-    ist_fsb_done_rgroup,
     land_valid,
     land_ctx,
     land_count,
@@ -80,13 +82,15 @@ module ofg_fsb_mapped_fv (
   input wire [CTX_W-1:0] mdl_fsb_cny_end_ctx;
   input wire [CNY_COUNT_W-1:0] mdl_fsb_cny_end_count;
   input wire [OFG_FLAGS_W-1:0] mdl_fsb_cny_end_flags;
+  input wire ist_fsb_map_valid;
+  input wire [CTX_W-1:0] ist_fsb_map_ctx;
+  input wire [OFG_SLOT_W-1:0] ist_fsb_map_slot;
+  input wire ist_fsb_map_mapped;
+  input wire ist_fsb_map_enable;
+  input wire [OFG_RGRP_W-1:0] ist_fsb_map_rgroup;
   input wire ist_fsb_done_valid;
   input wire [CTX_W-1:0] ist_fsb_done_ctx;
   input wire [IST_COUNT_W-1:0] ist_fsb_done_count;
-  input wire [OFG_SLOT_W-1:0] ist_fsb_done_slot;
-  input wire ist_fsb_done_mapped;
-  input wire ist_fsb_done_enable;
-  input wire [OFG_RGRP_W-1:0] ist_fsb_done_rgroup;
   input wire [OFG_LAND_PORTS-1:0] land_valid;
   input wire [OFG_LAND_PORTS*CTX_W-1:0] land_ctx;
   input wire [OFG_LAND_PORTS*LAND0_COUNT_W-1:0] land_count;
@@ -197,13 +201,15 @@ module ofg_fsb_mapped_fv (
       .mdl_fsb_cny_end_ctx    (mdl_fsb_cny_end_ctx),
       .mdl_fsb_cny_end_count  (mdl_fsb_cny_end_count),
       .mdl_fsb_cny_end_flags  (mdl_fsb_cny_end_flags),
+      .ist_fsb_map_valid      (ist_fsb_map_valid),
+      .ist_fsb_map_ctx        (ist_fsb_map_ctx),
+      .ist_fsb_map_slot       (ist_fsb_map_slot),
+      .ist_fsb_map_mapped     (ist_fsb_map_mapped),
+      .ist_fsb_map_enable     (ist_fsb_map_enable),
+      .ist_fsb_map_rgroup     (ist_fsb_map_rgroup),
       .ist_fsb_done_valid     (ist_fsb_done_valid),
       .ist_fsb_done_ctx       (ist_fsb_done_ctx),
       .ist_fsb_done_count     (ist_fsb_done_count),
-      .ist_fsb_done_slot      (ist_fsb_done_slot),
-      .ist_fsb_done_mapped    (ist_fsb_done_mapped),
-      .ist_fsb_done_enable    (ist_fsb_done_enable),
-      .ist_fsb_done_rgroup    (ist_fsb_done_rgroup),
       .land_valid             (land_valid),
       .land_ctx               (land_ctx),
       .land_count             (land_count),
@@ -274,12 +280,6 @@ module ofg_fsb_mapped_fv (
       .acc_fsb_dec_decision(acc_fsb_dec_decision),
       .acc_fsb_dec_early   (acc_fsb_dec_early),
       .acc_fsb_dec_score   (acc_fsb_dec_score),
-      .ist_fsb_done_valid  (ist_fsb_done_valid),
-      .ist_fsb_done_ctx    (ist_fsb_done_ctx),
-      .ist_fsb_done_slot   (ist_fsb_done_slot),
-      .ist_fsb_done_mapped (ist_fsb_done_mapped),
-      .ist_fsb_done_enable (ist_fsb_done_enable),
-      .ist_fsb_done_rgroup (ist_fsb_done_rgroup),
       .alloc_fire          (alloc_fire_gold),
       .alloc_ctx           (alloc_ctx_gold),
       .alloc_canary        (alloc_canary_gold),
@@ -409,13 +409,15 @@ module ofg_fsb_mapped_fv (
       .mdl_fsb_cny_end_ctx    (mdl_fsb_cny_end_ctx),
       .mdl_fsb_cny_end_count  (mdl_fsb_cny_end_count),
       .mdl_fsb_cny_end_flags  (mdl_fsb_cny_end_flags),
+      .ist_fsb_map_valid      (ist_fsb_map_valid),
+      .ist_fsb_map_ctx        (ist_fsb_map_ctx),
+      .ist_fsb_map_slot       (ist_fsb_map_slot),
+      .ist_fsb_map_mapped     (ist_fsb_map_mapped),
+      .ist_fsb_map_enable     (ist_fsb_map_enable),
+      .ist_fsb_map_rgroup     (ist_fsb_map_rgroup),
       .ist_fsb_done_valid     (ist_fsb_done_valid),
       .ist_fsb_done_ctx       (ist_fsb_done_ctx),
       .ist_fsb_done_count     (ist_fsb_done_count),
-      .ist_fsb_done_slot      (ist_fsb_done_slot),
-      .ist_fsb_done_mapped    (ist_fsb_done_mapped),
-      .ist_fsb_done_enable    (ist_fsb_done_enable),
-      .ist_fsb_done_rgroup    (ist_fsb_done_rgroup),
       .land_valid             (land_valid),
       .land_ctx               (land_ctx),
       .land_count             (land_count),
@@ -486,12 +488,6 @@ module ofg_fsb_mapped_fv (
       .acc_fsb_dec_decision(acc_fsb_dec_decision),
       .acc_fsb_dec_early   (acc_fsb_dec_early),
       .acc_fsb_dec_score   (acc_fsb_dec_score),
-      .ist_fsb_done_valid  (ist_fsb_done_valid),
-      .ist_fsb_done_ctx    (ist_fsb_done_ctx),
-      .ist_fsb_done_slot   (ist_fsb_done_slot),
-      .ist_fsb_done_mapped (ist_fsb_done_mapped),
-      .ist_fsb_done_enable (ist_fsb_done_enable),
-      .ist_fsb_done_rgroup (ist_fsb_done_rgroup),
       .alloc_fire          (alloc_fire_gate),
       .alloc_ctx           (alloc_ctx_gate),
       .alloc_canary        (alloc_canary_gate),

@@ -68,10 +68,12 @@ module ofg_fsb_chk #(
     input logic             fsb_msg_eof_ready,
     input logic [      7:0] msg_fsb_eof_frame,
     input logic             msg_fsb_eof_ok,
+    input logic             ist_fsb_map_valid,
+    input logic [CTX_W-1:0] ist_fsb_map_ctx,
+    input logic             ist_fsb_map_mapped,
     input logic             ist_fsb_done_valid,
     input logic [CTX_W-1:0] ist_fsb_done_ctx,
     input logic [      2:0] ist_fsb_done_count,
-    input logic             ist_fsb_done_mapped,
 
     // group landing queues
     input logic [            1:0] fsb_cmp_push_valid,
@@ -232,6 +234,7 @@ module ofg_fsb_chk #(
   logic [CTX-1:0] evaluated;
   logic [CTX-1:0] bank;
   logic [CTX-1:0] end_seen;
+  logic [CTX-1:0] map_seen;
   logic [CTX-1:0] done_seen;
   logic [CTX-1:0] unmapped;
   logic [CTX-1:0] abort_event;
@@ -315,6 +318,7 @@ module ofg_fsb_chk #(
       canary       <= '0;
       evaluated    <= '0;
       end_seen     <= '0;
+      map_seen     <= '0;
       done_seen    <= '0;
       abort_event  <= '0;
       abort_sent   <= '0;
@@ -352,6 +356,7 @@ module ofg_fsb_chk #(
         epoch[alloc_next] <= cny_alloc ? mdl_fsb_cny_alloc_epoch : msg_fsb_alloc_epoch;
         end_seen[alloc_next] <= 1'b0;
         end_flags[alloc_next] <= '0;
+        map_seen[alloc_next] <= 1'b0;
         done_seen[alloc_next] <= 1'b0;
         unmapped[alloc_next] <= 1'b0;
         abort_event[alloc_next] <= 1'b0;
@@ -373,9 +378,12 @@ module ofg_fsb_chk #(
         end_seen[mdl_fsb_cny_end_ctx]    <= 1'b1;
         abort_event[mdl_fsb_cny_end_ctx] <= mdl_fsb_cny_end_flags[F_ABORT];
       end
+      if (ist_fsb_map_valid) begin
+        map_seen[ist_fsb_map_ctx] <= 1'b1;
+        unmapped[ist_fsb_map_ctx] <= !ist_fsb_map_mapped;
+      end
       if (ist_fsb_done_valid) begin
         done_seen[ist_fsb_done_ctx] <= 1'b1;
-        unmapped[ist_fsb_done_ctx]  <= !ist_fsb_done_mapped;
       end
       if (fsb_acc_abort_valid) begin
         abort_sent[fsb_acc_abort_ctx] <= 1'b1;
@@ -561,7 +569,8 @@ module ofg_fsb_chk #(
 
   a_release_complete :
   assert property (@(posedge clk) disable iff (off)
-      !retire_fire || (end_seen[retire_ctx] && (done_seen[retire_ctx] || canary[retire_ctx]) &&
+      !retire_fire || (end_seen[retire_ctx] &&
+                       ((map_seen[retire_ctx] && done_seen[retire_ctx]) || canary[retire_ctx]) &&
                        landed[retire_ctx] == need[retire_ctx] &&
                        !cmp_fsb_busy[retire_ctx] && !acc_fsb_busy[retire_ctx]));
 
@@ -586,6 +595,11 @@ module ofg_fsb_chk #(
                               !canary[msg_fsb_end_ctx])) &&
       (!mdl_fsb_cny_end_valid || (held[mdl_fsb_cny_end_ctx] && !end_seen[mdl_fsb_cny_end_ctx] &&
                                   canary[mdl_fsb_cny_end_ctx])));
+
+  a_map_once :
+  assert property (@(posedge clk) disable iff (off)
+      !ist_fsb_map_valid || (held[ist_fsb_map_ctx] && !map_seen[ist_fsb_map_ctx] &&
+                             !canary[ist_fsb_map_ctx]));
 
   a_done_once :
   assert property (@(posedge clk) disable iff (off)
@@ -620,13 +634,13 @@ module ofg_fsb_chk #(
 
   a_beat_waits_for_map :
   assert property (@(posedge clk) disable iff (off)
-      !beat_prev || beat_decision_prev == 2'd0 || done_seen[fallen_ctx]);
+      !beat_prev || beat_decision_prev == 2'd0 || map_seen[fallen_ctx]);
 
+  // a map result in the cycle of the decision is not yet in the context
   a_beat_not_held :
   assert property (@(posedge clk) disable iff (off)
       !(acc_fsb_dec_valid && !canary[acc_fsb_dec_ctx] &&
-        (acc_fsb_dec_decision == 2'd0 || done_seen[acc_fsb_dec_ctx] ||
-         (ist_fsb_done_valid && ist_fsb_done_ctx == acc_fsb_dec_ctx))) ||
+        (acc_fsb_dec_decision == 2'd0 || map_seen[acc_fsb_dec_ctx])) ||
       (decision_beat && fsb_trg_decision == acc_fsb_dec_decision &&
        fsb_trg_seq == seq[acc_fsb_dec_ctx]));
 

@@ -25,6 +25,8 @@ module ofg_ist_chk (
     input logic        ist_fsb_land_valid,
     input logic [ 2:0] ist_fsb_land_ctx,
     input logic [ 5:0] ist_fsb_land_mask,
+    input logic        ist_fsb_map_valid,
+    input logic [ 2:0] ist_fsb_map_ctx,
     input logic        ist_fsb_done_valid,
     input logic [ 2:0] ist_fsb_done_ctx,
     input logic [ 2:0] ist_fsb_done_count,
@@ -99,6 +101,7 @@ module ofg_ist_chk (
   // Message bookkeeping
   // ==========================================================================
   logic [7:0] started_q;
+  logic [7:0] mapped_q;
   logic [7:0] landed_q;
   logic [1:0] commands_q;
   logic       running_q;
@@ -113,6 +116,7 @@ module ofg_ist_chk (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q  <= 8'd0;
+      mapped_q   <= 8'd0;
       landed_q   <= 8'd0;
       commands_q <= 2'd0;
       running_q  <= 1'b0;
@@ -120,7 +124,11 @@ module ofg_ist_chk (
       running_q <= 1'b1;
       if (start_take) begin
         started_q[msg_ist_start_ctx] <= 1'b1;
+        mapped_q[msg_ist_start_ctx]  <= 1'b0;
         landed_q[msg_ist_start_ctx]  <= 1'b0;
+      end
+      if (ist_fsb_map_valid) begin
+        mapped_q[ist_fsb_map_ctx] <= 1'b1;
       end
       if (ist_fsb_land_valid) begin
         landed_q[ist_fsb_land_ctx] <= 1'b1;
@@ -183,6 +191,22 @@ module ofg_ist_chk (
   a_done_once :
   assert property (@(posedge clk) disable iff (off)
       ist_fsb_done_valid |-> started_q[ist_fsb_done_ctx]);
+
+  a_map_once :
+  assert property (@(posedge clk) disable iff (off)
+      ist_fsb_map_valid |-> started_q[ist_fsb_map_ctx] && !mapped_q[ist_fsb_map_ctx]);
+
+  a_done_after_map :
+  assert property (@(posedge clk) disable iff (off)
+      ist_fsb_done_valid |-> mapped_q[ist_fsb_done_ctx] ||
+                             (ist_fsb_map_valid && (ist_fsb_map_ctx == ist_fsb_done_ctx)));
+
+  // the map result leaves in the cycle after the key pass's derive stage
+  wire key_result = u_record.result_valid && u_record.keyed_q[u_record.result_ctx];
+
+  a_map_at_lookup :
+  assert property (@(posedge clk) disable iff (off)
+      key_result |=> ist_fsb_map_valid && (ist_fsb_map_ctx == $past(u_record.result_ctx)));
 
   a_done_after_land :
   assert property (@(posedge clk) disable iff (off)

@@ -41,13 +41,15 @@ module ofg_fsb (
     ist_fsb_land_ctx,
     ist_fsb_land_mask,
     ist_fsb_land_value,
+    ist_fsb_map_valid,
+    ist_fsb_map_ctx,
+    ist_fsb_map_slot,
+    ist_fsb_map_mapped,
+    ist_fsb_map_enable,
+    ist_fsb_map_rgroup,
     ist_fsb_done_valid,
     ist_fsb_done_ctx,
     ist_fsb_done_count,
-    ist_fsb_done_slot,
-    ist_fsb_done_mapped,
-    ist_fsb_done_enable,
-    ist_fsb_done_rgroup,
     mdl_fsb_cny_alloc_valid,
     fsb_mdl_cny_alloc_ready,
     fsb_mdl_cny_alloc_ctx,
@@ -185,7 +187,7 @@ module ofg_fsb (
   input wire [OFG_FRAME_W-1:0] msg_fsb_eof_frame;
   input wire msg_fsb_eof_ok;
 
-  // derived landing, port 1, and map result
+  // derived landing, port 1, map result and done
   input wire ist_fsb_ann_valid;
   output wire fsb_ist_ann_ready;
   input wire [CTX_W-1:0] ist_fsb_ann_ctx;
@@ -195,13 +197,15 @@ module ofg_fsb (
   input wire [CTX_W-1:0] ist_fsb_land_ctx;
   input wire [IST_SLOTS-1:0] ist_fsb_land_mask;
   input wire [IST_SLOTS*OFG_FEAT_W-1:0] ist_fsb_land_value;
+  input wire ist_fsb_map_valid;
+  input wire [CTX_W-1:0] ist_fsb_map_ctx;
+  input wire [OFG_SLOT_W-1:0] ist_fsb_map_slot;
+  input wire ist_fsb_map_mapped;
+  input wire ist_fsb_map_enable;
+  input wire [OFG_RGRP_W-1:0] ist_fsb_map_rgroup;
   input wire ist_fsb_done_valid;
   input wire [CTX_W-1:0] ist_fsb_done_ctx;
   input wire [IST_COUNT_W-1:0] ist_fsb_done_count;
-  input wire [OFG_SLOT_W-1:0] ist_fsb_done_slot;
-  input wire ist_fsb_done_mapped;
-  input wire ist_fsb_done_enable;
-  input wire [OFG_RGRP_W-1:0] ist_fsb_done_rgroup;
 
   // canary vectors, sharing port 0
   input wire mdl_fsb_cny_alloc_valid;
@@ -593,13 +597,15 @@ module ofg_fsb (
       .mdl_fsb_cny_end_ctx    (mdl_fsb_cny_end_ctx),
       .mdl_fsb_cny_end_count  (mdl_fsb_cny_end_count),
       .mdl_fsb_cny_end_flags  (mdl_fsb_cny_end_flags),
+      .ist_fsb_map_valid      (ist_fsb_map_valid),
+      .ist_fsb_map_ctx        (ist_fsb_map_ctx),
+      .ist_fsb_map_slot       (ist_fsb_map_slot),
+      .ist_fsb_map_mapped     (ist_fsb_map_mapped),
+      .ist_fsb_map_enable     (ist_fsb_map_enable),
+      .ist_fsb_map_rgroup     (ist_fsb_map_rgroup),
       .ist_fsb_done_valid     (ist_fsb_done_valid),
       .ist_fsb_done_ctx       (ist_fsb_done_ctx),
       .ist_fsb_done_count     (ist_fsb_done_count),
-      .ist_fsb_done_slot      (ist_fsb_done_slot),
-      .ist_fsb_done_mapped    (ist_fsb_done_mapped),
-      .ist_fsb_done_enable    (ist_fsb_done_enable),
-      .ist_fsb_done_rgroup    (ist_fsb_done_rgroup),
       .land_valid             (land_valid),
       .land_ctx               (land_ctx),
       .land_count             (land_count),
@@ -674,12 +680,6 @@ module ofg_fsb (
       .acc_fsb_dec_decision(acc_fsb_dec_decision),
       .acc_fsb_dec_early   (acc_fsb_dec_early),
       .acc_fsb_dec_score   (acc_fsb_dec_score),
-      .ist_fsb_done_valid  (ist_fsb_done_valid),
-      .ist_fsb_done_ctx    (ist_fsb_done_ctx),
-      .ist_fsb_done_slot   (ist_fsb_done_slot),
-      .ist_fsb_done_mapped (ist_fsb_done_mapped),
-      .ist_fsb_done_enable (ist_fsb_done_enable),
-      .ist_fsb_done_rgroup (ist_fsb_done_rgroup),
       .alloc_fire          (alloc_fire),
       .alloc_ctx           (alloc_ctx),
       .alloc_canary        (alloc_canary),

@@ -29,13 +29,15 @@ module ofg_fsb_ctx (
     mdl_fsb_cny_end_ctx,
     mdl_fsb_cny_end_count,
     mdl_fsb_cny_end_flags,
+    ist_fsb_map_valid,
+    ist_fsb_map_ctx,
+    ist_fsb_map_slot,
+    ist_fsb_map_mapped,
+    ist_fsb_map_enable,
+    ist_fsb_map_rgroup,
     ist_fsb_done_valid,
     ist_fsb_done_ctx,
     ist_fsb_done_count,
-    ist_fsb_done_slot,
-    ist_fsb_done_mapped,
-    ist_fsb_done_enable,
-    ist_fsb_done_rgroup,
     land_valid,
     land_ctx,
     land_count,
@@ -139,14 +141,16 @@ module ofg_fsb_ctx (
   input wire [CNY_COUNT_W-1:0] mdl_fsb_cny_end_count;
   input wire [OFG_FLAGS_W-1:0] mdl_fsb_cny_end_flags;
 
-  // map result
+  // map result and done
+  input wire ist_fsb_map_valid;
+  input wire [CTX_W-1:0] ist_fsb_map_ctx;
+  input wire [OFG_SLOT_W-1:0] ist_fsb_map_slot;
+  input wire ist_fsb_map_mapped;
+  input wire ist_fsb_map_enable;
+  input wire [OFG_RGRP_W-1:0] ist_fsb_map_rgroup;
   input wire ist_fsb_done_valid;
   input wire [CTX_W-1:0] ist_fsb_done_ctx;
   input wire [IST_COUNT_W-1:0] ist_fsb_done_count;
-  input wire [OFG_SLOT_W-1:0] ist_fsb_done_slot;
-  input wire ist_fsb_done_mapped;
-  input wire ist_fsb_done_enable;
-  input wire [OFG_RGRP_W-1:0] ist_fsb_done_rgroup;
 
   // landings, port 0 (msg or canary) and port 1 (ist)
   input wire [OFG_LAND_PORTS-1:0] land_valid;
@@ -275,6 +279,7 @@ module ofg_fsb_ctx (
   reg [CTX-1:0] live_q;
   reg [CTX-1:0] holds_q;
   reg [CTX-1:0] end_seen_q;
+  reg [CTX-1:0] map_seen_q;
   reg [CTX-1:0] done_seen_q;
   reg [CTX-1:0] decided_q;
   reg [CTX-1:0] dec_abort_q;
@@ -343,6 +348,7 @@ module ofg_fsb_ctx (
 
   reg [CTX-1:0] hit_msg_end;
   reg [CTX-1:0] hit_cny_end;
+  reg [CTX-1:0] hit_map;
   reg [CTX-1:0] hit_done;
   reg [CTX-1:0] hit_score;
   reg [CTX-1:0] hit_acc_dec;
@@ -357,6 +363,7 @@ module ofg_fsb_ctx (
     for (e = 0; e < CTX; e = e + 1) begin
       hit_msg_end[e] = msg_fsb_end_valid && (msg_fsb_end_ctx == e[CTX_W-1:0]);
       hit_cny_end[e] = mdl_fsb_cny_end_valid && (mdl_fsb_cny_end_ctx == e[CTX_W-1:0]);
+      hit_map[e] = ist_fsb_map_valid && (ist_fsb_map_ctx == e[CTX_W-1:0]);
       hit_done[e] = ist_fsb_done_valid && (ist_fsb_done_ctx == e[CTX_W-1:0]);
       hit_score[e] = acc_fsb_score_valid && (acc_fsb_score_ctx == e[CTX_W-1:0]) && !aborted_q[e];
       hit_acc_dec[e] = acc_fsb_dec_valid && (acc_fsb_dec_ctx == e[CTX_W-1:0]) && !decided_q[e];
@@ -374,7 +381,7 @@ module ofg_fsb_ctx (
       if (hit_cny_end[e]) begin
         flags_add[e][OFG_FLAG_ABORT] = mdl_fsb_cny_end_flags[OFG_FLAG_ABORT];
       end
-      if (hit_done[e] && !ist_fsb_done_mapped) begin
+      if (hit_map[e] && !ist_fsb_map_mapped) begin
         flags_add[e][OFG_FLAG_UNMAPPED] = 1'b1;
       end
       if (hit_acc_dec[e] && acc_fsb_dec_early) begin
@@ -413,6 +420,7 @@ module ofg_fsb_ctx (
       live_q       <= {CTX{1'b0}};
       holds_q      <= {CTX{1'b0}};
       end_seen_q   <= {CTX{1'b0}};
+      map_seen_q   <= {CTX{1'b0}};
       done_seen_q  <= {CTX{1'b0}};
       decided_q    <= {CTX{1'b0}};
       dec_abort_q  <= {CTX{1'b0}};
@@ -436,6 +444,7 @@ module ofg_fsb_ctx (
           live_q[c]       <= alloc_live;
           holds_q[c]      <= alloc_holds;
           end_seen_q[c]   <= 1'b0;
+          map_seen_q[c]   <= 1'b0;
           done_seen_q[c]  <= 1'b0;
           decided_q[c]    <= 1'b0;
           dec_abort_q[c]  <= 1'b0;
@@ -451,10 +460,13 @@ module ofg_fsb_ctx (
           if (hit_msg_end[c] || hit_cny_end[c]) begin
             end_seen_q[c] <= 1'b1;
           end
+          if (hit_map[c]) begin
+            map_seen_q[c] <= 1'b1;
+            mapped_q[c]   <= ist_fsb_map_mapped;
+            enable_q[c]   <= ist_fsb_map_enable;
+          end
           if (hit_done[c]) begin
             done_seen_q[c] <= 1'b1;
-            mapped_q[c]    <= ist_fsb_done_mapped;
-            enable_q[c]    <= ist_fsb_done_enable;
           end
           if (hit_score[c]) begin
             score_done_q[c] <= 1'b1;
@@ -503,9 +515,9 @@ module ofg_fsb_ctx (
       epoch_q[alloc_ctx] <= mdl_fsb_cny_alloc_epoch;
       seq_q[alloc_ctx]   <= mdl_fsb_cny_alloc_seq;
     end
-    if (ist_fsb_done_valid) begin
-      slot_q[ist_fsb_done_ctx]   <= ist_fsb_done_slot;
-      rgroup_q[ist_fsb_done_ctx] <= ist_fsb_done_rgroup;
+    if (ist_fsb_map_valid) begin
+      slot_q[ist_fsb_map_ctx]   <= ist_fsb_map_slot;
+      rgroup_q[ist_fsb_map_ctx] <= ist_fsb_map_rgroup;
     end
     if (acc_fsb_score_valid) begin
       score_q[acc_fsb_score_ctx] <= acc_fsb_score;
@@ -524,7 +536,8 @@ module ofg_fsb_ctx (
   // ==========================================================================
   // Release of the oldest context
   // ==========================================================================
-  wire counts_met = end_seen_q[retire_ctx] & (done_seen_q[retire_ctx] | canary_q[retire_ctx]) &
+  wire ist_met = map_seen_q[retire_ctx] & done_seen_q[retire_ctx];
+  wire counts_met = end_seen_q[retire_ctx] & (ist_met | canary_q[retire_ctx]) &
                     (landed_q[retire_ctx] == need_q[retire_ctx]);
   wire drained = ~cmp_fsb_busy[retire_ctx] & ~acc_fsb_busy[retire_ctx];
   wire settled = decided_q[retire_ctx] & ~beat_owed[retire_ctx] & ~abort_wait_q[retire_ctx] &
@@ -622,7 +635,7 @@ module ofg_fsb_ctx (
   endgenerate
 
   assign ctx_bank        = bank_q;
-  assign ctx_mapped_seen = done_seen_q;
+  assign ctx_mapped_seen = map_seen_q;
   assign ctx_decided     = decided_q;
   assign ctx_dec_abort   = dec_abort_q;
   assign ctx_mapped      = mapped_q;

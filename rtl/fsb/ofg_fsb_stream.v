@@ -15,12 +15,6 @@ module ofg_fsb_stream (
     acc_fsb_dec_decision,
     acc_fsb_dec_early,
     acc_fsb_dec_score,
-    ist_fsb_done_valid,
-    ist_fsb_done_ctx,
-    ist_fsb_done_slot,
-    ist_fsb_done_mapped,
-    ist_fsb_done_enable,
-    ist_fsb_done_rgroup,
     alloc_fire,
     alloc_ctx,
     alloc_canary,
@@ -80,18 +74,12 @@ module ofg_fsb_stream (
   input wire [OFG_FRAME_W-1:0] msg_fsb_eof_frame;
   input wire msg_fsb_eof_ok;
 
-  // decisions and map results as they arrive
+  // decisions as they are taken
   input wire acc_fsb_dec_valid;
   input wire [CTX_W-1:0] acc_fsb_dec_ctx;
   input wire [DEC_W-1:0] acc_fsb_dec_decision;
   input wire acc_fsb_dec_early;
   input wire [OFG_SCORE_W-1:0] acc_fsb_dec_score;
-  input wire ist_fsb_done_valid;
-  input wire [CTX_W-1:0] ist_fsb_done_ctx;
-  input wire [OFG_SLOT_W-1:0] ist_fsb_done_slot;
-  input wire ist_fsb_done_mapped;
-  input wire ist_fsb_done_enable;
-  input wire [OFG_RGRP_W-1:0] ist_fsb_done_rgroup;
 
   // context state
   input wire alloc_fire;
@@ -152,19 +140,13 @@ module ofg_fsb_stream (
   // ==========================================================================
   // Pass-through from acc
   // ==========================================================================
+  // The map result is read from context registers only, so the path from
+  // acc to trg is a context select and a gate. A buy or sell whose map
+  // result has not arrived waits as a pending beat.
   wire acc_owed = owed_q[acc_fsb_dec_ctx] & ~ctx_decided[acc_fsb_dec_ctx];
-  wire acc_map_now = ist_fsb_done_valid & (ist_fsb_done_ctx == acc_fsb_dec_ctx);
   wire acc_map_seen = ctx_mapped_seen[acc_fsb_dec_ctx];
   wire acc_pass = acc_fsb_dec_valid & acc_owed &
-                  ((acc_fsb_dec_decision == OFG_DEC_NONE) | acc_map_seen | acc_map_now);
-
-  // ==========================================================================
-  // Pass-through of a held buy or sell on its map result
-  // ==========================================================================
-  wire [DEC_W-1:0] held_decision = ctx_decision[ist_fsb_done_ctx*DEC_W+:DEC_W];
-  wire ist_pass = ist_fsb_done_valid & owed_q[ist_fsb_done_ctx] &
-                  ctx_decided[ist_fsb_done_ctx] & ~ctx_mapped_seen[ist_fsb_done_ctx] &
-                  (held_decision != OFG_DEC_NONE) & ~acc_pass;
+                  ((acc_fsb_dec_decision == OFG_DEC_NONE) | acc_map_seen);
 
   // ==========================================================================
   // Waiting beats, oldest context first
@@ -192,16 +174,16 @@ module ofg_fsb_stream (
     pend_ctx = retire_ctx + pend_offset;
   end
 
-  wire                   pend_go = pend_any & ~acc_pass & ~ist_pass;
+  wire                   pend_go = pend_any & ~acc_pass;
 
   // ==========================================================================
   // Frame-end FIFO
   // ==========================================================================
   // Each frame end keeps the set of contexts that owed a beat when it
   // arrived, and leaves once that set is empty.
-  reg  [OFG_FRAME_W-1:0] eof_frame_q                                [0:EOF_DEPTH-1];
-  reg                    eof_ok_q                                   [0:EOF_DEPTH-1];
-  reg  [        CTX-1:0] eof_wait_q                                 [0:EOF_DEPTH-1];
+  reg  [OFG_FRAME_W-1:0] eof_frame_q                    [0:EOF_DEPTH-1];
+  reg                    eof_ok_q                       [0:EOF_DEPTH-1];
+  reg  [        CTX-1:0] eof_wait_q                     [0:EOF_DEPTH-1];
   reg  [  EOF_PTR_W-1:0] eof_rd_q;
   reg  [  EOF_PTR_W-1:0] eof_wr_q;
   reg  [  EOF_CNT_W-1:0] eof_count_q;
@@ -211,7 +193,7 @@ module ofg_fsb_stream (
 
   wire eof_push = msg_fsb_eof_valid & fsb_msg_eof_ready;
   wire eof_head_clear = (eof_count_q != {EOF_CNT_W{1'b0}}) && (eof_wait_q[eof_rd_q] == {CTX{1'b0}});
-  wire eof_go = eof_head_clear & ~acc_pass & ~ist_pass & ~pend_any;
+  wire eof_go = eof_head_clear & ~acc_pass & ~pend_any;
 
   integer q;
 
@@ -260,15 +242,13 @@ module ofg_fsb_stream (
     sent_onehot = {CTX{1'b0}};
     if (acc_pass) begin
       sent_onehot[acc_fsb_dec_ctx] = 1'b1;
-    end else if (ist_pass) begin
-      sent_onehot[ist_fsb_done_ctx] = 1'b1;
     end else if (pend_go) begin
       sent_onehot[pend_ctx] = 1'b1;
     end
   end
 
   assign sent          = sent_onehot;
-  assign fsb_trg_valid = acc_pass | ist_pass | pend_go | eof_go;
+  assign fsb_trg_valid = acc_pass | pend_go | eof_go;
   assign fsb_trg_kind  = eof_go ? OFG_RET_FRAME_END : OFG_RET_DECISION;
   assign fsb_trg_ok    = eof_go & eof_ok_q[eof_rd_q];
 
@@ -285,10 +265,8 @@ module ofg_fsb_stream (
 
   // Each source indexes the context state on its own, so the pass-through
   // from acc does not wait on the select.
-  wire [CTX_W-1:0] ist_ctx = ist_fsb_done_ctx;
   wire [CTX_W-1:0] acc_ctx = acc_fsb_dec_ctx;
   wire [OFG_FLAGS_W-1:0] acc_flags = ctx_flags[acc_ctx*OFG_FLAGS_W+:OFG_FLAGS_W];
-  wire [OFG_FLAGS_W-1:0] ist_flags = ctx_flags[ist_ctx*OFG_FLAGS_W+:OFG_FLAGS_W];
   wire [OFG_FLAGS_W-1:0] pend_flags = ctx_flags[pend_ctx*OFG_FLAGS_W+:OFG_FLAGS_W];
 
   always @(*) begin
@@ -307,32 +285,12 @@ module ofg_fsb_stream (
         fsb_trg_rgroup = ctx_rgroup[acc_ctx*OFG_RGRP_W+:OFG_RGRP_W];
         fsb_trg_mapped = ctx_mapped[acc_ctx];
         fsb_trg_enable = ctx_enable[acc_ctx];
-      end else if (acc_map_now) begin
-        fsb_trg_slot = ist_fsb_done_slot;
-        fsb_trg_rgroup = ist_fsb_done_rgroup;
-        fsb_trg_mapped = ist_fsb_done_mapped;
-        fsb_trg_enable = ist_fsb_done_enable;
-        fsb_trg_flags[OFG_FLAG_UNMAPPED] = ~ist_fsb_done_mapped;
       end else begin
         fsb_trg_slot   = {OFG_SLOT_W{1'b0}};
         fsb_trg_rgroup = {OFG_RGRP_W{1'b0}};
         fsb_trg_mapped = 1'b0;
         fsb_trg_enable = 1'b0;
       end
-    end else if (ist_pass) begin
-      fsb_trg_decision                 = held_decision;
-      fsb_trg_early                    = ist_flags[OFG_FLAG_EARLY];
-      fsb_trg_score                    = ctx_dec_score[ist_ctx*OFG_SCORE_W+:OFG_SCORE_W];
-      fsb_trg_seq                      = ctx_seq[ist_ctx*OFG_SEQ_W+:OFG_SEQ_W];
-      fsb_trg_epoch                    = ctx_epoch[ist_ctx*OFG_EPOCH_W+:OFG_EPOCH_W];
-      fsb_trg_stamp                    = ctx_stamp[ist_ctx*OFG_STAMP_W+:OFG_STAMP_W];
-      fsb_trg_frame                    = ctx_frame[ist_ctx*OFG_FRAME_W+:OFG_FRAME_W];
-      fsb_trg_flags                    = beat_flags(ist_flags, 1'b0);
-      fsb_trg_flags[OFG_FLAG_UNMAPPED] = ~ist_fsb_done_mapped;
-      fsb_trg_slot                     = ist_fsb_done_slot;
-      fsb_trg_rgroup                   = ist_fsb_done_rgroup;
-      fsb_trg_mapped                   = ist_fsb_done_mapped;
-      fsb_trg_enable                   = ist_fsb_done_enable;
     end else begin
       fsb_trg_decision = ctx_decision[pend_ctx*DEC_W+:DEC_W];
       fsb_trg_early    = pend_flags[OFG_FLAG_EARLY];

@@ -38,13 +38,15 @@ module ofg_ist (
     ist_fsb_land_ctx,
     ist_fsb_land_mask,
     ist_fsb_land_value,
+    ist_fsb_map_valid,
+    ist_fsb_map_ctx,
+    ist_fsb_map_slot,
+    ist_fsb_map_mapped,
+    ist_fsb_map_enable,
+    ist_fsb_map_rgroup,
     ist_fsb_done_valid,
     ist_fsb_done_ctx,
     ist_fsb_done_count,
-    ist_fsb_done_slot,
-    ist_fsb_done_mapped,
-    ist_fsb_done_enable,
-    ist_fsb_done_rgroup,
     csr_ist_cmd_valid,
     ist_csr_cmd_ready,
     csr_cmd_desc,
@@ -103,7 +105,7 @@ module ofg_ist (
   input wire msg_ist_end_abort;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // derived features and map result to fsb
+  // derived features, map results and done to fsb
   output wire ist_fsb_ann_valid;
   input wire fsb_ist_ann_ready;
   output wire [OFG_CTX_W-1:0] ist_fsb_ann_ctx;
@@ -113,13 +115,15 @@ module ofg_ist (
   output wire [OFG_CTX_W-1:0] ist_fsb_land_ctx;
   output wire [OFG_IST_LAND-1:0] ist_fsb_land_mask;
   output wire [OFG_IST_LAND*OFG_FEAT_W-1:0] ist_fsb_land_value;
+  output wire ist_fsb_map_valid;
+  output wire [OFG_CTX_W-1:0] ist_fsb_map_ctx;
+  output wire [OFG_SLOT_W-1:0] ist_fsb_map_slot;
+  output wire ist_fsb_map_mapped;
+  output wire ist_fsb_map_enable;
+  output wire [OFG_RGRP_W-1:0] ist_fsb_map_rgroup;
   output wire ist_fsb_done_valid;
   output wire [OFG_CTX_W-1:0] ist_fsb_done_ctx;
   output wire [COUNT_W-1:0] ist_fsb_done_count;
-  output wire [OFG_SLOT_W-1:0] ist_fsb_done_slot;
-  output wire ist_fsb_done_mapped;
-  output wire ist_fsb_done_enable;
-  output wire [OFG_RGRP_W-1:0] ist_fsb_done_rgroup;
 
   // map edits
   input wire csr_ist_cmd_valid;
@@ -800,13 +804,15 @@ module ofg_ist (
       .present                (present),
       .edit_slot              (edit_slot_q),
       .slot_busy              (slot_busy),
+      .ist_fsb_map_valid      (ist_fsb_map_valid),
+      .ist_fsb_map_ctx        (ist_fsb_map_ctx),
+      .ist_fsb_map_slot       (ist_fsb_map_slot),
+      .ist_fsb_map_mapped     (ist_fsb_map_mapped),
+      .ist_fsb_map_enable     (ist_fsb_map_enable),
+      .ist_fsb_map_rgroup     (ist_fsb_map_rgroup),
       .ist_fsb_done_valid     (ist_fsb_done_valid),
       .ist_fsb_done_ctx       (ist_fsb_done_ctx),
-      .ist_fsb_done_count     (ist_fsb_done_count),
-      .ist_fsb_done_slot      (ist_fsb_done_slot),
-      .ist_fsb_done_mapped    (ist_fsb_done_mapped),
-      .ist_fsb_done_enable    (ist_fsb_done_enable),
-      .ist_fsb_done_rgroup    (ist_fsb_done_rgroup)
+      .ist_fsb_done_count     (ist_fsb_done_count)
   );
 
 endmodule

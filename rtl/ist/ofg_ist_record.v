@@ -1,6 +1,6 @@
 // ============================================================================
 // ofg_ist_record.v
-// Message records, pass requests and done
+// Message records, pass requests, map results and done
 // ============================================================================
 
 module ofg_ist_record (
@@ -67,13 +67,15 @@ module ofg_ist_record (
     present,
     edit_slot,
     slot_busy,
+    ist_fsb_map_valid,
+    ist_fsb_map_ctx,
+    ist_fsb_map_slot,
+    ist_fsb_map_mapped,
+    ist_fsb_map_enable,
+    ist_fsb_map_rgroup,
     ist_fsb_done_valid,
     ist_fsb_done_ctx,
-    ist_fsb_done_count,
-    ist_fsb_done_slot,
-    ist_fsb_done_mapped,
-    ist_fsb_done_enable,
-    ist_fsb_done_rgroup
+    ist_fsb_done_count
 );
 
   `include "ofg_params.vh"
@@ -170,14 +172,16 @@ module ofg_ist_record (
   input wire [OFG_SLOT_W-1:0] edit_slot;
   output wire slot_busy;
 
-  // map result to fsb
+  // map result and done to fsb
+  output reg ist_fsb_map_valid;
+  output reg [OFG_CTX_W-1:0] ist_fsb_map_ctx;
+  output reg [OFG_SLOT_W-1:0] ist_fsb_map_slot;
+  output reg ist_fsb_map_mapped;
+  output reg ist_fsb_map_enable;
+  output reg [OFG_RGRP_W-1:0] ist_fsb_map_rgroup;
   output reg ist_fsb_done_valid;
   output reg [OFG_CTX_W-1:0] ist_fsb_done_ctx;
   output reg [COUNT_W-1:0] ist_fsb_done_count;
-  output reg [OFG_SLOT_W-1:0] ist_fsb_done_slot;
-  output reg ist_fsb_done_mapped;
-  output reg ist_fsb_done_enable;
-  output reg [OFG_RGRP_W-1:0] ist_fsb_done_rgroup;
 
   // ==========================================================================
   // Message records, one per context
@@ -210,15 +214,14 @@ module ofg_ist_record (
   reg [OFG_CTX-1:0] beat_sent_q;
   reg [OFG_CTX-1:0] landed_q;
   reg [OFG_CTX-1:0] looked_q;
+  reg [OFG_CTX-1:0] map_sent_q;
   reg [OFG_CTX-1:0] mapped_q;
-  reg [OFG_CTX-1:0] enable_q;
   reg [OFG_DERIVED-1:0] dmask_q[0:OFG_CTX-1];
   reg [DFEAT_W-1:0] dfeat_q[0:OFG_CTX-1];
   reg [OFG_TIME_W-1:0] time_q[0:OFG_CTX-1];
   reg [OFG_RAW_W-1:0] price_q[0:OFG_CTX-1];
   reg [OFG_SIZE_W-1:0] size_q[0:OFG_CTX-1];
   reg [OFG_SLOT_W-1:0] slot_q[0:OFG_CTX-1];
-  reg [OFG_RGRP_W-1:0] group_q[0:OFG_CTX-1];
 
   // An end in the cycle of a start on the same context belongs to the older
   // message while that message is still open, and to the new one otherwise.
@@ -325,6 +328,8 @@ module ofg_ist_record (
   // ==========================================================================
   // Record updates
   // ==========================================================================
+  reg                     map_pick;
+  reg     [OFG_CTX_W-1:0] map_ctx;
   reg                     done_pick;
   reg     [OFG_CTX_W-1:0] done_ctx;
   integer                 rc;
@@ -345,12 +350,11 @@ module ofg_ist_record (
       beat_sent_q  <= {OFG_CTX{1'b0}};
       landed_q     <= {OFG_CTX{1'b0}};
       looked_q     <= {OFG_CTX{1'b0}};
+      map_sent_q   <= {OFG_CTX{1'b0}};
       mapped_q     <= {OFG_CTX{1'b0}};
-      enable_q     <= {OFG_CTX{1'b0}};
       for (rc = 0; rc < OFG_CTX; rc = rc + 1) begin
         dmask_q[rc] <= {OFG_DERIVED{1'b0}};
         slot_q[rc]  <= {OFG_SLOT_W{1'b0}};
-        group_q[rc] <= {OFG_RGRP_W{1'b0}};
       end
     end else begin
       // fields and ends
@@ -384,11 +388,10 @@ module ofg_ist_record (
         beat_sent_q[msg_ist_start_ctx] <= 1'b0;
         landed_q[msg_ist_start_ctx] <= 1'b0;
         looked_q[msg_ist_start_ctx] <= 1'b0;
+        map_sent_q[msg_ist_start_ctx] <= 1'b0;
         mapped_q[msg_ist_start_ctx] <= 1'b0;
-        enable_q[msg_ist_start_ctx] <= 1'b0;
         dmask_q[msg_ist_start_ctx] <= msg_ist_start_dmask;
         slot_q[msg_ist_start_ctx] <= {OFG_SLOT_W{1'b0}};
-        group_q[msg_ist_start_ctx] <= {OFG_RGRP_W{1'b0}};
       end
 
       // pass issue
@@ -411,12 +414,14 @@ module ofg_ist_record (
       end
       if (result_valid) begin
         looked_q[result_ctx] <= 1'b1;
-        enable_q[result_ctx] <= result_enable;
-        group_q[result_ctx]  <= result_group;
       end
 
       if (land_valid) begin
         landed_q[land_ctx] <= 1'b1;
+      end
+
+      if (map_pick) begin
+        map_sent_q[map_ctx] <= 1'b1;
       end
 
       if (done_pick) begin
@@ -519,15 +524,69 @@ module ofg_ist_record (
   assign slot_busy = owes != {OFG_CTX{1'b0}};
 
   // ==========================================================================
+  // Map result
+  // ==========================================================================
+  // The map result leaves from the derive stage of the key pass, whatever
+  // the derived beat does, so that a buy or sell never waits for a price,
+  // and that stage wins the output. A message that looks nothing up, or
+  // ends without its key, sends mapped 0 in a cycle without a result. The
+  // key pass of a message without a bank finds its result already sent.
+  reg [OFG_CTX-1:0] map_ready;
+  integer mc;
+
+  always @(*) begin
+    for (mc = 0; mc < OFG_CTX; mc = mc + 1) begin
+      map_ready[mc] = active_q[mc] && !map_sent_q[mc] &&
+                      (!keyed_q[mc] || (ended_q[mc] && !present[mc]));
+    end
+  end
+
+  wire result_map = result_valid && !map_sent_q[result_ctx];
+
+  always @(*) begin
+    map_pick = result_map;
+    map_ctx  = result_ctx;
+    if (!result_map) begin
+      for (mc = OFG_CTX - 1; mc >= 0; mc = mc - 1) begin
+        if (map_ready[mc]) begin
+          map_pick = 1'b1;
+          map_ctx  = mc[OFG_CTX_W-1:0];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ist_fsb_map_valid  <= 1'b0;
+      ist_fsb_map_ctx    <= {OFG_CTX_W{1'b0}};
+      ist_fsb_map_slot   <= {OFG_SLOT_W{1'b0}};
+      ist_fsb_map_mapped <= 1'b0;
+      ist_fsb_map_enable <= 1'b0;
+      ist_fsb_map_rgroup <= {OFG_RGRP_W{1'b0}};
+    end else begin
+      ist_fsb_map_valid <= map_pick;
+      if (map_pick) begin
+        ist_fsb_map_ctx    <= map_ctx;
+        ist_fsb_map_slot   <= slot_q[map_ctx];
+        ist_fsb_map_mapped <= mapped_q[map_ctx];
+        ist_fsb_map_enable <= result_map && result_enable;
+        ist_fsb_map_rgroup <= result_map ? result_group : {OFG_RGRP_W{1'b0}};
+      end
+    end
+  end
+
+  // ==========================================================================
   // Done
   // ==========================================================================
-  // The map result goes out as soon as it is complete: at once for a message
-  // that looks nothing up, after the state read of the key pass, and after
-  // the derived beat has landed when the message has one. A message that
-  // ends first is done once none of its work is left.
+  // Done closes the message's work in ist and follows its map result: at
+  // once for a message that looks nothing up, after the state read of the
+  // key pass, and after the derived beat has landed when the message has
+  // one. A message that ends first is done once none of its work is left.
   reg [OFG_CTX-1:0] landing_now;
   reg [OFG_CTX-1:0] beat_due;
   reg [OFG_CTX-1:0] result_known;
+  reg [OFG_CTX-1:0] map_out;
   integer dc;
 
   always @(*) begin
@@ -535,10 +594,11 @@ module ofg_ist_record (
       landing_now[dc]  = landed_q[dc] || (land_valid && (land_ctx == dc[OFG_CTX_W-1:0]));
       beat_due[dc]     = dmask_q[dc] != {OFG_DERIVED{1'b0}};
       result_known[dc] = !keyed_q[dc] || (looked_q[dc] && (!beat_due[dc] || landing_now[dc]));
+      map_out[dc]      = map_sent_q[dc] || (map_pick && (map_ctx == dc[OFG_CTX_W-1:0]));
     end
   end
 
-  wire [OFG_CTX-1:0] done_ready = active_q & (result_known | (ended_q & ~present));
+  wire [OFG_CTX-1:0] done_ready = active_q & map_out & (result_known | (ended_q & ~present));
 
   integer dp;
 
@@ -569,22 +629,14 @@ module ofg_ist_record (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ist_fsb_done_valid  <= 1'b0;
-      ist_fsb_done_ctx    <= {OFG_CTX_W{1'b0}};
-      ist_fsb_done_count  <= {COUNT_W{1'b0}};
-      ist_fsb_done_slot   <= {OFG_SLOT_W{1'b0}};
-      ist_fsb_done_mapped <= 1'b0;
-      ist_fsb_done_enable <= 1'b0;
-      ist_fsb_done_rgroup <= {OFG_RGRP_W{1'b0}};
+      ist_fsb_done_valid <= 1'b0;
+      ist_fsb_done_ctx   <= {OFG_CTX_W{1'b0}};
+      ist_fsb_done_count <= {COUNT_W{1'b0}};
     end else begin
       ist_fsb_done_valid <= done_pick;
       if (done_pick) begin
-        ist_fsb_done_ctx <= done_ctx;
+        ist_fsb_done_ctx   <= done_ctx;
         ist_fsb_done_count <= done_count;
-        ist_fsb_done_slot <= slot_q[done_ctx];
-        ist_fsb_done_mapped <= mapped_q[done_ctx];
-        ist_fsb_done_enable <= enable_q[done_ctx];
-        ist_fsb_done_rgroup <= group_q[done_ctx];
       end
     end
   end

@@ -199,13 +199,15 @@ module ofg_top (
   wire [                 OFG_CTX_W-1:0] ist_fsb_land_ctx;
   wire [              OFG_IST_LAND-1:0] ist_fsb_land_mask;
   wire [   OFG_IST_LAND*OFG_FEAT_W-1:0] ist_fsb_land_value;
+  wire                                  ist_fsb_map_valid;
+  wire [                 OFG_CTX_W-1:0] ist_fsb_map_ctx;
+  wire [                OFG_SLOT_W-1:0] ist_fsb_map_slot;
+  wire                                  ist_fsb_map_mapped;
+  wire                                  ist_fsb_map_enable;
+  wire [                OFG_RGRP_W-1:0] ist_fsb_map_rgroup;
   wire                                  ist_fsb_done_valid;
   wire [                 OFG_CTX_W-1:0] ist_fsb_done_ctx;
   wire [                           2:0] ist_fsb_done_count;
-  wire [                OFG_SLOT_W-1:0] ist_fsb_done_slot;
-  wire                                  ist_fsb_done_mapped;
-  wire                                  ist_fsb_done_enable;
-  wire [                OFG_RGRP_W-1:0] ist_fsb_done_rgroup;
 
   // fsb to cmp and acc
   wire [            OFG_LAND_PORTS-1:0] fsb_cmp_push_valid;
@@ -502,13 +504,15 @@ module ofg_top (
       .ist_fsb_land_ctx       (ist_fsb_land_ctx),
       .ist_fsb_land_mask      (ist_fsb_land_mask),
       .ist_fsb_land_value     (ist_fsb_land_value),
+      .ist_fsb_map_valid      (ist_fsb_map_valid),
+      .ist_fsb_map_ctx        (ist_fsb_map_ctx),
+      .ist_fsb_map_slot       (ist_fsb_map_slot),
+      .ist_fsb_map_mapped     (ist_fsb_map_mapped),
+      .ist_fsb_map_enable     (ist_fsb_map_enable),
+      .ist_fsb_map_rgroup     (ist_fsb_map_rgroup),
       .ist_fsb_done_valid     (ist_fsb_done_valid),
       .ist_fsb_done_ctx       (ist_fsb_done_ctx),
       .ist_fsb_done_count     (ist_fsb_done_count),
-      .ist_fsb_done_slot      (ist_fsb_done_slot),
-      .ist_fsb_done_mapped    (ist_fsb_done_mapped),
-      .ist_fsb_done_enable    (ist_fsb_done_enable),
-      .ist_fsb_done_rgroup    (ist_fsb_done_rgroup),
       .csr_ist_cmd_valid      (csr_ist_cmd_valid),
       .ist_csr_cmd_ready      (ist_csr_cmd_ready),
       .csr_cmd_desc           (csr_cmd_desc),
@@ -565,13 +569,15 @@ module ofg_top (
       .ist_fsb_land_ctx       (ist_fsb_land_ctx),
       .ist_fsb_land_mask      (ist_fsb_land_mask),
       .ist_fsb_land_value     (ist_fsb_land_value),
+      .ist_fsb_map_valid      (ist_fsb_map_valid),
+      .ist_fsb_map_ctx        (ist_fsb_map_ctx),
+      .ist_fsb_map_slot       (ist_fsb_map_slot),
+      .ist_fsb_map_mapped     (ist_fsb_map_mapped),
+      .ist_fsb_map_enable     (ist_fsb_map_enable),
+      .ist_fsb_map_rgroup     (ist_fsb_map_rgroup),
       .ist_fsb_done_valid     (ist_fsb_done_valid),
       .ist_fsb_done_ctx       (ist_fsb_done_ctx),
       .ist_fsb_done_count     (ist_fsb_done_count),
-      .ist_fsb_done_slot      (ist_fsb_done_slot),
-      .ist_fsb_done_mapped    (ist_fsb_done_mapped),
-      .ist_fsb_done_enable    (ist_fsb_done_enable),
-      .ist_fsb_done_rgroup    (ist_fsb_done_rgroup),
       .mdl_fsb_cny_alloc_valid(mdl_fsb_cny_alloc_valid),
       .fsb_mdl_cny_alloc_ready(fsb_mdl_cny_alloc_ready),
       .fsb_mdl_cny_alloc_ctx  (fsb_mdl_cny_alloc_ctx),

@@ -45,10 +45,13 @@ MASK64 = (1 << 64) - 1
 PRICE_SELECTS = 0b011000
 EVENTS = ("start", "key", "price", "size", "end")
 
-# Designed latency from the key's acceptance to the derived landing and to
-# the map result, in clock edges.
+# Designed latency, in clock edges, from the key's acceptance to the map
+# result, the derived landing and done, and from the start of a message that
+# looks no key up to its map result.
+KEY_TO_MAP = 4
 KEY_TO_LAND = 4
 KEY_TO_DONE = 5
+START_TO_MAP = 2
 
 # cycles a command, its status or a message bundle may wait before the test
 # gives up
@@ -153,6 +156,8 @@ class Message:
         self.ctx = None
         self.accepted = {}
         self.ended = False
+        self.map = None
+        self.map_edge = None
         self.done = None
         self.done_edge = None
         self.lands = []
@@ -257,16 +262,21 @@ class Bench:
             self.rereads += int(dut.s2_wasted_q.value)
             self.forwards += int(dut.u_calc.forward.value) & int(dut.s3_valid_q.value) & int(
                 dut.s3_reads_q.value)
+            if int(dut.ist_fsb_map_valid.value):
+                msg = self.owner[int(dut.ist_fsb_map_ctx.value)]
+                assert msg.map is None, "one map result per message"
+                msg.map = dict(
+                    slot=int(dut.ist_fsb_map_slot.value),
+                    mapped=int(dut.ist_fsb_map_mapped.value),
+                    enable=int(dut.ist_fsb_map_enable.value),
+                    group=int(dut.ist_fsb_map_rgroup.value),
+                )
+                msg.map_edge = edge
             if int(dut.ist_fsb_done_valid.value):
                 msg = self.owner[int(dut.ist_fsb_done_ctx.value)]
                 assert msg.done is None, "one done per message"
-                msg.done = dict(
-                    count=int(dut.ist_fsb_done_count.value),
-                    slot=int(dut.ist_fsb_done_slot.value),
-                    mapped=int(dut.ist_fsb_done_mapped.value),
-                    enable=int(dut.ist_fsb_done_enable.value),
-                    group=int(dut.ist_fsb_done_rgroup.value),
-                )
+                assert msg.map is not None, "done no earlier than the map result"
+                msg.done = dict(count=int(dut.ist_fsb_done_count.value), **msg.map)
                 msg.done_edge = edge
                 self.release(msg)
 
@@ -462,6 +472,9 @@ class Bench:
                     field, msg.done[field], done[field])
             if msg.land_edges:
                 assert msg.done_edge > msg.land_edges[0], "done after the derived beat"
+                assert msg.map_edge <= msg.land_edges[0], "map result never waits for the beat"
+            if "key" in msg.accepted and not msg.no_model:
+                assert msg.map_edge >= msg.accepted["key"] + KEY_TO_MAP, "map result after the lookup"
 
     async def run_messages(self, messages, expect, gap=0):
         await self.run_cycles(self.schedule(list(messages), gap), messages, expect)
@@ -700,7 +713,7 @@ async def test_edit_races(dut):
 
 @cocotb.test()
 async def test_latency(dut):
-    """The derived beat lands four edges after the key and the map result one later."""
+    """The map result and the derived beat come four edges after the key, done one later."""
     bench, expect = await setup(dut, 107)
     key = 0x00ABCDEF
     await bench.edit(OP_MAP, key, slot=33, reset_state=1)
@@ -722,6 +735,8 @@ async def test_latency(dut):
         done = msg.done_edge - msg.accepted[source]
         dut._log.info("%s to derived landing %d edges, to map result %d", source, land, done)
         assert (land, done) == (KEY_TO_LAND, KEY_TO_DONE)
+    for msg in (derived, late_price, plain):
+        assert msg.map_edge - msg.accepted["key"] == KEY_TO_MAP
     assert plain.done_edge - plain.accepted["key"] == KEY_TO_DONE
 
 
@@ -743,8 +758,52 @@ async def test_done_before_end(dut):
         cycles += [{} for _ in range(30)] + [{"end": msg}]
     await bench.run_cycles(cycles, messages, expect)
     for msg in messages:
+        assert msg.map_edge - msg.accepted["key"] == KEY_TO_MAP
         assert msg.done_edge - msg.accepted["key"] == KEY_TO_DONE
         assert msg.done_edge < msg.accepted["end"]
+
+
+@cocotb.test()
+async def test_map_result_at_lookup(dut):
+    """The map result leaves four edges after the key, whatever the derived beat waits for."""
+    bench, expect = await setup(dut, 110)
+    key = 0x0DEC1DE5
+    await bench.edit(OP_MAP, key, slot=2047, group=41, enable=1, reset_state=1)
+    expect.map.map(key, 2047, 41, 1, 1)
+    disabled = 0x0DEC1DE6
+    await bench.edit(OP_MAP, disabled, slot=12, group=7, enable=0, reset_state=1)
+    expect.map.map(disabled, 12, 7, 0, 1)
+
+    # price selects behind a price that comes long after the key
+    late = []
+    cycles = []
+    for dmask, on_key, gap in ((0b011000, key, 30), (0b001000, disabled, 12),
+                               (0b111111, 0x0BADF00D, 20), (0b010001, key, 3)):
+        msg = fixed_fields(Message(bench.rng, on_key), [("key", 0), ("size", 0), ("price", gap)])
+        msg.dmask = dmask
+        late.append(msg)
+        cycles += [{"start": msg}, {"key": msg, "size": msg}] + [{} for _ in range(gap)]
+        cycles += [{"price": msg}, {}, {"end": msg}]
+    await bench.run_cycles(cycles, late, expect)
+
+    # no key field, and a message that ends before its key arrives
+    nokey = Message(bench.rng, key).without_key()
+    nokey.dmask = 0b011000
+    cut = fixed_fields(Message(bench.rng, key), [("price", 0), ("key", 0)])
+    cut.abort_after(1)
+    for msg in (nokey, cut):
+        await bench.run_messages([msg], expect)
+
+    for msg in late:
+        lookup = msg.map_edge - msg.accepted["key"]
+        beat = msg.land_edges[0] - msg.accepted["key"]
+        dut._log.info("key 0x%08x: map result %d edges after the key, derived beat %d", msg.key,
+                      lookup, beat)
+        assert lookup == KEY_TO_MAP
+        assert beat >= msg.accepted["price"] - msg.accepted["key"] + KEY_TO_LAND
+    assert nokey.map_edge - nokey.accepted["start"] == START_TO_MAP
+    assert (nokey.done["mapped"], nokey.done["enable"], nokey.done["slot"]) == (0, 0, 0)
+    assert cut.map_edge > cut.accepted["end"] and cut.done["mapped"] == 0
 
 
 @cocotb.test()
