@@ -999,10 +999,13 @@ valid/ready unless the table says there is no back-pressure.
      - Up to eight features of one context per beat, values land exactly two
        cycles after an accepted announce
    * - ist, fsb
-     - Announce, land, done
+     - Announce, land, map result (``ist_fsb_map_*``), done
      - Every derived feature of a message in one beat, lane i for select i,
-       same landing protocol as msg, done carries the map result as soon as
-       it is complete, also before the message ends
+       same landing protocol as msg. The map result (slot, mapped, group,
+       enable) leaves four cycles after ist takes the key, whatever the
+       derived beat waits for, and fsb registers it before any use. Done
+       carries the derived count, never precedes the map result and can come
+       before the message ends. No back-pressure on map result or done
    * - mdl, fsb
      - Canary allocation, announce, land, end, result
      - Shares landing port 0, announce accepted only in a cycle in which msg

@@ -776,8 +776,21 @@ Decisions are offered for admission in the order they are taken, which is not
 message order (section 4.2), and each decision is offered once. A buy or sell
 waits until the key lookup has returned the message's slot, group and enable,
 which can be after the decision when the key comes late in the message. A
-decision none is not offered. A decision is admitted as a trigger when all of
-these hold:
+decision none is not offered.
+
+The lookup returns in cycle L + 4, where L is the cycle in which the key field
+lands (section 4.3), whether or not the field has its land bit set. It does
+not wait for the message's derived features, its price or size, or its end.
+The lookup shares the instrument state pipeline with the passes of other
+messages and with map edits, and every cycle it waits there delays it by one.
+It waits behind a pass requested ahead of it (a key, or a price or size that
+arrived after its message's key), and for one cycle when the pass ahead of it
+writes the slot it has found. A message without a key field, of unknown type
+or without an active bank is unmapped, and its lookup returns before any
+decision of the message can be taken. A message that ends before its key
+field lands is unmapped, and its lookup returns after its end.
+
+A decision is admitted as a trigger when all of these hold:
 
 * it is buy or sell,
 * the message is mapped, its slot is enabled, and it carries none of the

@@ -54,8 +54,8 @@ CONTROL_OUTPUTS = {
         "msg_ist_size_valid", "msg_ist_end_valid", "msg_pw_ready", "msg_csr_event",
     ],
     "ofg_ist": [
-        "ist_msg_ready", "ist_fsb_ann_valid", "ist_fsb_land_valid", "ist_fsb_done_valid",
-        "ist_csr_cmd_ready", "ist_csr_sts_valid", "ist_pw_ready",
+        "ist_msg_ready", "ist_fsb_ann_valid", "ist_fsb_land_valid", "ist_fsb_map_valid",
+        "ist_fsb_done_valid", "ist_csr_cmd_ready", "ist_csr_sts_valid", "ist_pw_ready",
     ],
     "ofg_fsb": [
         "fsb_msg_alloc_ready", "fsb_msg_ann_ready", "fsb_msg_eof_ready", "fsb_ist_ann_ready",

@@ -3,16 +3,17 @@
 # Pin region of the ofg_fsb decision stream
 # ============================================================================
 
-# The decision and map-result inputs reach fsb_trg_* through logic and no
-# register, inside the 40% of the cycle that the port budgets leave. Their pins
-# are therefore kept together in the middle of the bottom edge, so that the
-# stream logic is placed beside them and no port wire crosses the die.
-set stream_ports [get_ports {acc_fsb_dec_* ist_fsb_done_* fsb_trg_*}]
+# The decision inputs reach fsb_trg_* through logic and no register, inside
+# the 40% of the cycle that the port budgets leave. Their pins are therefore
+# kept together in the middle of the bottom edge, so that the stream logic is
+# placed beside them and no port wire crosses the die. The map result from ist
+# is registered first and needs no place here.
+set stream_ports [get_ports {acc_fsb_dec_* fsb_trg_*}]
 if {[llength $stream_ports] == 0} {
   error "ofg_fsb_io.tcl: no decision-stream port found"
 }
 
-# 209 pins at two M5 tracks need 20 um, so 48 um leaves the pin placer room
+# 182 pins at two M5 tracks need 18 um, so 48 um leaves the pin placer room
 set stream_span 48.0
 
 set block [ord::get_db_block]
