@@ -33,9 +33,9 @@ PERIOD = 2560
 # deliver a net this much before the receiver's input delay.
 ROUTE = 320
 # Clock to output of the launching flop and its wire to the port
-LAUNCH = 160
+LAUNCH = 240
 # One level of two-input logic at the slow corner, with its wire
-LEVEL = 30
+LEVEL = 40
 # Arrivals are rounded up to this step, so that a small change of logic
 # depth seldom moves a budget
 GRID = 80
