@@ -39,10 +39,18 @@ module ofg_rx (
   localparam [7:0] XG_PREAMBLE = 8'h55;
   localparam [7:0] XG_SFD = 8'hD5;
   localparam integer ITEM_W = 2 + 64 + 4 + 1 + OFG_FRAME_W + 1;
-  localparam [11:0] FRAME_MIN = 12'd64;
-  localparam [11:0] FRAME_MAX = 12'd1518;
-  localparam [11:0] FRAME_MAX_TAGGED = 12'd1522;
-  localparam [16:0] FRAME_OVERHEAD = 17'd18;
+  localparam integer WORD_W = 14;
+  localparam integer POSITION_W = WORD_W + 3;
+  localparam [WORD_W-1:0] WORD_FIRST = 1;
+  localparam [WORD_W-1:0] WORD_SECOND = 2;
+  localparam [WORD_W-1:0] WORD_LAST = {WORD_W{1'b1}};
+  localparam [POSITION_W-1:0] FRAME_MIN = 64;
+  localparam [POSITION_W-1:0] FRAME_MAX = 1518;
+  localparam [POSITION_W-1:0] FRAME_MAX_TAGGED = 1522;
+  localparam [POSITION_W-1:0] FRAME_OVERHEAD = 18;
+  localparam [POSITION_W-1:0] TAG_LENGTH = 4;
+  localparam [POSITION_W-1:0] LEAD_LOW = 8;
+  localparam [POSITION_W-1:0] LEAD_HIGH = 12;
   localparam [13:0] FIFO_ITEMS = OFG_FIFO_WORDS[13:0];
 
   // ==========================================================================
@@ -70,16 +78,16 @@ module ofg_rx (
   // ==========================================================================
   // Control decode
   // ==========================================================================
-  reg         busy_q;
-  reg         high_q;
-  reg  [ 7:0] word_q;
-  reg  [ 7:0] half_index_q;
-  reg         preamble_ok_q;
-  reg         error_q;
-  reg  [47:0] tod_start_q;
+  reg               busy_q;
+  reg               high_q;
+  reg  [WORD_W-1:0] word_q;
+  reg  [       7:0] half_index_q;
+  reg               preamble_ok_q;
+  reg               error_q;
+  reg  [      47:0] tod_start_q;
 
-  wire [ 7:0] lane_term;
-  wire [ 7:0] lane_stop;
+  wire [       7:0] lane_term;
+  wire [       7:0] lane_stop;
   genvar gl;
   generate
     for (gl = 0; gl < 8; gl = gl + 1) begin : g_lane
@@ -120,7 +128,8 @@ module ofg_rx (
   wire preamble_low = (rxd_q[63:8] == {XG_SFD, {6{XG_PREAMBLE}}}) & (rxc_q[7:1] == 7'd0);
   wire preamble_high = (rxd_q[63:40] == {3{XG_PREAMBLE}}) & (rxc_q[7:5] == 3'd0);
   wire preamble_tail = (rxd_q[31:0] == {XG_SFD, {3{XG_PREAMBLE}}}) & (rxc_q[3:0] == 4'd0);
-  wire sfd_word = busy_q & high_q & (word_q == 8'd1);
+  wire sfd_word = busy_q & high_q & (word_q == WORD_FIRST);
+  wire [WORD_W-1:0] first_word = high_q ? WORD_SECOND : WORD_FIRST;
   wire preamble_now = preamble_ok_q & (~sfd_word | preamble_tail);
 
   // error characters between the SFD and /T/
@@ -131,20 +140,20 @@ module ofg_rx (
     if (!rst_n) begin
       busy_q        <= 1'b0;
       high_q        <= 1'b0;
-      word_q        <= 8'd0;
+      word_q        <= {WORD_W{1'b0}};
       half_index_q  <= 8'd0;
       preamble_ok_q <= 1'b0;
       error_q       <= 1'b0;
     end else if (start_now) begin
       busy_q        <= 1'b1;
       high_q        <= start_high;
-      word_q        <= 8'd1;
+      word_q        <= WORD_FIRST;
       half_index_q  <= start_high ? 8'd1 : 8'd2;
       preamble_ok_q <= start_high ? preamble_high : preamble_low;
       error_q       <= 1'b0;
     end else if (busy_q) begin
       busy_q        <= ~term_now;
-      word_q        <= (word_q == 8'hFF) ? word_q : word_q + 8'd1;
+      word_q        <= (word_q == WORD_LAST) ? word_q : word_q + 1'b1;
       half_index_q  <= (half_index_q >= 8'hFD) ? half_index_q : half_index_q + 8'd2;
       preamble_ok_q <= preamble_now;
       error_q       <= error_q | error_now;
@@ -215,7 +224,6 @@ module ofg_rx (
   wire        fcs_ok;
 
   wire [63:0] frame_word = high_q ? {rxd_q[31:0], prev_q[63:32]} : rxd_q;
-  wire [ 7:0] first_word = high_q ? 8'd2 : 8'd1;
   wire        defer_now = term_now & high_q & (term_lane > 3'd4);
   wire        crc_first = (busy_q & (word_q == first_word)) | (defer_q & defer_first_q);
   wire        crc_valid = (busy_q & (word_q >= first_word)) | defer_q;
@@ -238,7 +246,7 @@ module ofg_rx (
   end
 
   always @(posedge clk) begin
-    defer_first_q <= word_q == 8'd1;
+    defer_first_q <= word_q == WORD_FIRST;
     defer_lane_q  <= term_lane;
   end
 
@@ -259,23 +267,23 @@ module ofg_rx (
   // ==========================================================================
   // Stage a holds the /T/ snapshot, stage b the length checks, and stages c
   // and d wait for the FCS result.
-  reg         admitted_q;
-  reg         passed_q;
-  reg         end_a_q;
-  reg  [ 7:0] end_a_word_q;
-  reg  [ 2:0] end_a_lane_q;
-  reg         end_a_high_q;
-  reg         end_a_defer_q;
-  reg         end_a_error_q;
-  reg         end_a_preamble_q;
-  reg         end_a_decided_q;
-  reg         end_a_admit_q;
-  reg         end_a_passed_q;
-  reg         end_a_tagged_q;
-  reg  [16:0] end_a_limit_q;
+  reg                   admitted_q;
+  reg                   passed_q;
+  reg                   end_a_q;
+  reg  [    WORD_W-1:0] end_a_word_q;
+  reg  [           2:0] end_a_lane_q;
+  reg                   end_a_high_q;
+  reg                   end_a_defer_q;
+  reg                   end_a_error_q;
+  reg                   end_a_preamble_q;
+  reg                   end_a_decided_q;
+  reg                   end_a_admit_q;
+  reg                   end_a_passed_q;
+  reg                   end_a_tagged_q;
+  reg  [POSITION_W-1:0] end_a_limit_q;
 
   // passed: header and filter checks met, admitted or not
-  wire        pass = decide & ~header_bad & ~filter_bad;
+  wire                  pass = decide & ~header_bad & ~filter_bad;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,6 +302,10 @@ module ofg_rx (
     end
   end
 
+  wire [POSITION_W-1:0] end_limit = {1'b0, ip_length_q} + FRAME_OVERHEAD +
+                                    (tagged_q ? TAG_LENGTH : {POSITION_W{1'b0}}) +
+                                    (high_q ? LEAD_HIGH : LEAD_LOW);
+
   always @(posedge clk) begin
     if (term_now) begin
       end_a_word_q     <= word_q;
@@ -306,17 +318,20 @@ module ofg_rx (
       end_a_admit_q    <= admitted_q | admit;
       end_a_passed_q   <= passed_q | pass;
       end_a_tagged_q   <= tagged_q;
-      end_a_limit_q    <= {1'b0, ip_length_q} + FRAME_OVERHEAD + {14'd0, tagged_q, 2'b00};
+      end_a_limit_q    <= end_limit;
     end
   end
 
-  // frame length from the first destination byte to the last FCS byte
-  wire [11:0] frame_length = {1'b0, end_a_word_q, 3'b000} + {9'd0, end_a_lane_q} -
-                             (end_a_high_q ? 12'd12 : 12'd8);
+  // The end position counts lanes from lane 0 of the /S/ word, and the frame
+  // starts at lane 8 or 12 (lead). The word count saturates only past the
+  // longest IP total length. The limit takes the lead at /T/, so the
+  // truncation check is one compare.
+  wire [POSITION_W-1:0] end_position = {end_a_word_q, end_a_lane_q};
+  wire [POSITION_W-1:0] frame_length = end_position - (end_a_high_q ? LEAD_HIGH : LEAD_LOW);
   wire runt = frame_length < FRAME_MIN;
   wire oversize = frame_length > (end_a_tagged_q ? FRAME_MAX_TAGGED : FRAME_MAX);
   // The IP total length is known only for a datagram that passed its checks.
-  wire short = end_a_passed_q & ({5'd0, frame_length} < end_a_limit_q);
+  wire short = end_a_passed_q & (end_position < end_a_limit_q);
 
   // status bits: cut, admit, ok without FCS, header, length, error, preamble
   localparam integer ST_W = 7;

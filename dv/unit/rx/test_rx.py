@@ -580,3 +580,78 @@ async def test_control_character_ends_frame(dut):
             f"event {event} counted {bench.events[event]} times, model {count}"
     assert [item.fields() for item in bench.items] == [item.fields() for item in expected], \
         f"items {[str(item) for item in bench.items]}, expected {[str(e) for e in expected]}"
+
+
+# ============================================================================
+# Frame checks against the model
+# ============================================================================
+EVENT_LENGTH = 3
+IP_TOTAL_MAX = 65535
+IPV4_UDP_HEADERS = 28
+
+
+def model_counts(arrivals, config):
+    """Frame events expected from the receive model for frames with a good
+    preamble."""
+    results = [rx_check(arrival.frame, config, arrival.error_character)
+               for arrival in arrivals]
+    return {
+        EVENT_FRAME: len(results),
+        EVENT_BAD_FCS: sum(arrival.frame[-4:] != fcs(arrival.frame[:-4])
+                           for arrival in arrivals),
+        EVENT_ERROR: sum(arrival.error_character for arrival in arrivals),
+        EVENT_LENGTH: sum(not result.length_ok for result in results),
+        EVENT_HEADER: sum(result.drop == DROP_HEADER for result in results),
+        EVENT_FILTER: sum(result.drop == DROP_FILTER for result in results),
+        EVENT_GOOD: sum(result.ok for result in results),
+        EVENT_CUT: sum(result.cut for result in results),
+    }
+
+
+def check_counts(bench, counts):
+    bench.dut._log.info("events %s, model %s", bench.events, counts)
+    for event, count in counts.items():
+        assert bench.events[event] == count, \
+            f"event {event} counted {bench.events[event]} times, model {count}"
+
+
+@cocotb.test()
+async def test_long_frame_truncation(dut):
+    """The truncation check compares the frame's end with its IP total length
+    over the whole 16-bit range: complete frames of 2,040 bytes and more are
+    not cut, frames that end up to three bytes after the IP total length are,
+    and a frame far past the longest IP total length is measured as long."""
+    bench = Bench(dut, 51)
+    await bench.start()
+    config = bench.config
+
+    def datagram(length, vlan=None, padding=0):
+        payload = bytes(bench.rng.getrandbits(8) for _ in range(length))
+        return with_fcs(udp_frame(payload, config, vlan=vlan) + bytes(padding))
+
+    largest = IP_TOTAL_MAX - IPV4_UDP_HEADERS
+    frames = [
+        datagram(1994),
+        datagram(1994)[:-1],
+        datagram(2100, vlan=7),
+        datagram(3000),
+        datagram(9000)[:-4],
+        datagram(9000)[:-3],
+        datagram(largest),
+        datagram(largest)[:-1],
+        datagram(largest)[:40000],
+        datagram(largest, vlan=7),
+        datagram(largest, vlan=7)[:-2],
+        datagram(60000, padding=70000),
+    ]
+    for frame in frames:
+        bench.send(frame)
+    await bench.idle()
+
+    assert len(bench.arrivals) == len(frames), f"setup: {len(bench.arrivals)} frames seen"
+    counts = model_counts(bench.arrivals, config)
+    assert counts[EVENT_CUT] == 6, f"setup: model cuts {counts[EVENT_CUT]} frames"
+    check_counts(bench, counts)
+    passed = sum(rx_check(arrival.frame, config).drop is None for arrival in bench.arrivals)
+    decided = bench.events[EVENT_ADMITTED] + bench.events[EVENT_ADMIT_DROP]
+    assert decided == passed, f"{decided} datagrams admitted or dropped, model {passed}"
