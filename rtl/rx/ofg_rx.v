@@ -213,7 +213,9 @@ module ofg_rx (
   // FCS
   // ==========================================================================
   // The frame-aligned word starts at the destination MAC. With a lane-4 start
-  // a /T/ past lane 4 leaves a few bytes for one more word (defer).
+  // a /T/ past lane 4 leaves a few bytes for one more word (defer), and a
+  // frame that ends in its SFD word has no frame word at all, so it gets one
+  // empty beat (sfd_end) to have its FCS checked like any other frame.
   reg         defer_q;
   reg         defer_first_q;
   reg  [ 2:0] defer_lane_q;
@@ -225,13 +227,15 @@ module ofg_rx (
 
   wire [63:0] frame_word = high_q ? {rxd_q[31:0], prev_q[63:32]} : rxd_q;
   wire        defer_now = term_now & high_q & (term_lane > 3'd4);
-  wire        crc_first = (busy_q & (word_q == first_word)) | (defer_q & defer_first_q);
-  wire        crc_valid = (busy_q & (word_q >= first_word)) | defer_q;
+  wire        sfd_end = sfd_word & term_now & ~defer_now;
+  wire        crc_first = (busy_q & (word_q == first_word)) | (defer_q & defer_first_q) | sfd_end;
+  wire        crc_valid = (busy_q & (word_q >= first_word)) | defer_q | sfd_end;
   wire        crc_final = defer_q | (term_now & ~defer_now);
   reg  [ 3:0] crc_bytes;
 
   always @* begin
     if (defer_q) crc_bytes = {1'b0, defer_lane_q} - 4'd4;
+    else if (sfd_word) crc_bytes = 4'd0;
     else if (~term_now | defer_now) crc_bytes = 4'd8;
     else if (high_q) crc_bytes = 4'd4 + {1'b0, term_lane};
     else crc_bytes = {1'b0, term_lane};

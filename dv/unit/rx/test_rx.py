@@ -588,6 +588,7 @@ async def test_control_character_ends_frame(dut):
 EVENT_LENGTH = 3
 IP_TOTAL_MAX = 65535
 IPV4_UDP_HEADERS = 28
+IDLE_LANES = [(XGMII_IDLE_BYTE, 1)] * LANES_PER_WORD
 
 
 def model_counts(arrivals, config):
@@ -655,3 +656,39 @@ async def test_long_frame_truncation(dut):
     passed = sum(rx_check(arrival.frame, config).drop is None for arrival in bench.arrivals)
     decided = bench.events[EVENT_ADMITTED] + bench.events[EVENT_ADMIT_DROP]
     assert decided == passed, f"{decided} datagrams admitted or dropped, model {passed}"
+
+
+@cocotb.test()
+async def test_frame_without_bytes(dut):
+    """Frames that end in their SFD word or just after it, from both start
+    lanes, are counted once under every check they fail, and the FCS check
+    answers for each of them."""
+    bench = Bench(dut, 52)
+    await bench.start(source=False)
+    config = bench.config
+    good = with_fcs(udp_frame(bytes(range(48)), config))
+    lanes = []
+
+    def frame(idle, data, restart=False):
+        """Frame after idle lanes, ended by /T/ and idles, or by the /S/ of
+        the next frame."""
+        lanes.extend([(XGMII_IDLE_BYTE, 1)] * idle)
+        assert len(lanes) % 4 == 0, "setup: /S/ not in lane 0 or 4"
+        lanes.extend(frame_lanes(data))
+        bench.pending.append((bytes(data), restart))
+        if not restart:
+            lanes.append((XGMII_TERM, 1))
+            lanes.extend([(XGMII_IDLE_BYTE, 1)] * (-len(lanes) % LANES_PER_WORD) + IDLE_LANES)
+
+    for start_lane in (4, 0):
+        frame(start_lane, b"")
+        for size in range(1, 10):
+            frame(start_lane, good[:size])
+    frame(4, b"", restart=True)
+    frame(0, good)
+    frame(0, good)
+    await bench.drive(xgmii_words(lanes))
+
+    assert len(bench.arrivals) == 23 and not bench.pending, \
+        f"setup: {len(bench.arrivals)} frames seen"
+    check_counts(bench, model_counts(bench.arrivals, config))
