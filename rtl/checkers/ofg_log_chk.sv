@@ -16,8 +16,11 @@ module ofg_log_chk (
     input wire         m_axi_wlast,
     input wire         m_axi_wvalid,
     input wire         m_axi_wready,
+    input wire [  1:0] m_axi_bresp,
     input wire         m_axi_bvalid,
     input wire         m_axi_bready,
+    input wire         csr_log_enable,
+    input wire         recover_q,
     input wire         offered,
     input wire         accept,
     input wire         drop_ring,
@@ -84,6 +87,14 @@ module ofg_log_chk (
   a_no_outcome_unoffered :
   assert property (@(posedge clk) disable iff (off)
       !offered |-> !accept && !drop_ring && !drop_fifo);
+
+  // An error response stops records from its handshake edge, although
+  // LOG_CTRL.enable falls an edge later. Only logging that was re-enabled
+  // during a recovery keeps counting drops in that cycle.
+  a_error_stops_records :
+  assert property (@(posedge clk) disable iff (off) $past(
+      b_fire && m_axi_bresp[1] && !(recover_q && csr_log_enable)
+  ) |-> !accept && !drop_ring && !drop_fifo);
 
   a_fifo_push :
   assert property (@(posedge clk) disable iff (off) accept |-> !fifo_full);

@@ -152,13 +152,21 @@ module ofg_log (
   reg gap_q;
   reg recover_q;
   reg resync_q;
+  reg error_seen_q;
+  reg off_seen_q;
+  reg reenabled_q;
 
   wire fifo_full;
   wire [FIFO_ADDR_W:0] fifo_count;
   wire size_small = (csr_log_size[IDX_W-1:1] == {(IDX_W - 1) {1'b0}});
   wire ring_full = size_small | (alloc_next_q == csr_log_rd_index);
 
-  wire offered = in_valid_q & csr_log_enable;
+  // LOG_CTRL.enable falls one cycle after an error response, so in that cycle
+  // it still holds the value from before the error, or a write that the error
+  // overrides. A record there is taken as released with logging off, unless
+  // logging had been re-enabled in the recovery under way (reenabled_q).
+  wire quiet = error_seen_q & !reenabled_q;
+  wire offered = in_valid_q & csr_log_enable & !quiet;
   wire stalled = recover_q | resync_q | csr_log_size_write;
   wire drop_ring = offered & !stalled & ring_full;
   wire drop_fifo = offered & (stalled | (!ring_full & fifo_full));
@@ -329,6 +337,9 @@ module ofg_log (
       gap_q         <= 1'b0;
       recover_q     <= 1'b0;
       resync_q      <= 1'b0;
+      error_seen_q  <= 1'b0;
+      off_seen_q    <= 1'b0;
+      reenabled_q   <= 1'b0;
       pending_q     <= {PENDING_W{1'b0}};
       issue_index_q <= {IDX_W{1'b0}};
       issue_phase_q <= 1'b1;
@@ -388,6 +399,11 @@ module ofg_log (
       end else if (fifo_flush) begin
         recover_q <= 1'b0;
       end
+
+      // re-enable during recovery
+      error_seen_q <= b_error;
+      off_seen_q   <= recover_q & (off_seen_q | !csr_log_enable);
+      reenabled_q  <= recover_q & off_seen_q & csr_log_enable;
 
       // A new ring size restarts the ring, and the end of a recovery restarts
       // it at the write index. Claim and issue positions follow a cycle later.
