@@ -345,15 +345,16 @@ when selects 3 or 4 wait for it). With the key handed over in cycle 2 of the
 latency table, the beat lands in cycle 6. A context has at most one beat, so
 the beat queue holds one entry per context and never fills.
 
-The map result (slot, mapped, group, enable) goes to fsb as soon as it is
-complete: in the cycle after the start of a message that looks no key up,
-five cycles after the key of a message without derived entries, and in the
-cycle after the derived beat lands otherwise. It does not wait for the
-message's end, so a trigger never waits for the tail of a long message. A
-message that ends before its result is complete is done once none of its
-passes is left. Because the done can come before the message's last fields,
-a start on a context whose previous message still has a pass in flight is
-held until that pass has left, which costs a few cycles at most.
+The map result (slot, mapped, group, enable) leaves from the derive stage of
+the key pass, four cycles after ist takes the key, whatever the derived beat
+of the message waits for. A message that looks no key up gets an unmapped
+result in the cycle after its start, and one that ends before its key once
+its end has arrived. Done carries the derived count alone, never comes before
+the map result and does not wait for the message's end. A message that ends
+before its passes are complete is done once none of its passes is left.
+Because the done can come before the message's last fields, a start on a
+context whose previous message still has a pass in flight is held until that
+pass has left, which costs a few cycles at most.
 
 When an ``inst_map`` finds its key absent and both buckets full, its compare
 stage gives no status and hands the edit to the move engine (ofg_ist_move).
@@ -481,14 +482,11 @@ stream takes one beat per cycle in the priority order of the table.
      - Condition
    * - 1
      - Decision of acc, in its own cycle
-     - None, or the map result is present or arrives in that cycle
+     - None, or the context already holds its map result
    * - 2
-     - Held buy or sell, in the map result's cycle
-     - The map result arrives
-   * - 3
      - Waiting beat, oldest context first
-     - Decided, and none or mapped
-   * - 4
+     - Decided, and none or holding its map result
+   * - 3
      - Frame end
      - Every context that owed a beat when the frame end arrived has sent it
 
@@ -1152,7 +1150,9 @@ line rate, and the last is the wait for the key lookup.
        waits for its turn.
    * - Map result
      - Waits
-     - A buy or sell whose map result has not reached fsb waits for it.
+     - A buy or sell taken before its map result has reached fsb leaves from
+       the cycle after the result, which comes four cycles after ist takes
+       the key.
 
 The terms add up. Take shape 2 (32 trees of depth 6) and a template without
 constants whose key ends in the type byte's data item, presented in cycle 1,

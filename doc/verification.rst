@@ -668,8 +668,6 @@ neither toggle nor expression coverage was collected, so logic written as
 these:
 
 * csr: a response held by ``bready`` or ``rready``.
-* fsb: a decision of acc in the cycle in which its map result arrives
-  (``acc_map_now`` in ``ofg_fsb_stream``), which no test reaches.
 * msg: a message record made at the last word of a frame while the record
   slot is busy, and a record that fires while an end is still pending to ist,
   whose control and data registers each count as lines.

@@ -83,9 +83,9 @@ declare -A cts_args=(
   [ofg_msg]="-sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 -macro_clustering_max_diameter 10"
 )
 
-# The ofg_fsb ports from acc_fsb_dec_* and ist_fsb_done_* to fsb_trg_* pass
-# through logic and no register. Their wires to pins spread over the die took
-# 334 ps of the 1,027 ps path that missed setup, so the pins share one place.
+# The ofg_fsb ports from acc_fsb_dec_* to fsb_trg_* pass through logic and no
+# register. Their wires to pins spread over the die took 334 ps of the
+# 1,027 ps path that missed setup, so the pins share one place.
 declare -A io_constraints=(
   [ofg_fsb]="$root/syn/pnr/ofg_fsb_io.tcl"
 )
