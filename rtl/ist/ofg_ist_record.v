@@ -533,6 +533,7 @@ module ofg_ist_record (
   // key pass of a message without a bank finds its result already sent.
   reg [OFG_CTX-1:0] map_ready;
   integer mc;
+  integer pc;
 
   always @(*) begin
     for (mc = 0; mc < OFG_CTX; mc = mc + 1) begin
@@ -547,10 +548,10 @@ module ofg_ist_record (
     map_pick = result_map;
     map_ctx  = result_ctx;
     if (!result_map) begin
-      for (mc = OFG_CTX - 1; mc >= 0; mc = mc - 1) begin
-        if (map_ready[mc]) begin
+      for (pc = OFG_CTX - 1; pc >= 0; pc = pc - 1) begin
+        if (map_ready[pc]) begin
           map_pick = 1'b1;
-          map_ctx  = mc[OFG_CTX_W-1:0];
+          map_ctx  = pc[OFG_CTX_W-1:0];
         end
       end
     end
