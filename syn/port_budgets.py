@@ -10,7 +10,10 @@ the launching flop. The driving unit must deliver the net at its output port
 by D (output delay = period - D) and the receiving unit gets the net at D
 (input delay = D), so the two layouts compose into one cycle at every
 boundary. A net that passes through a unit without a register carries the
-budget of its input plus the time that unit may spend on it.
+budget of its input plus the time that unit spends on it. The times inside a
+unit come from its synthesized netlist (syn/synth.sh) timed alone by
+OpenSTA at the slow corner, with a margin for layout. The generic gate
+netlist gives which inputs reach which outputs.
 """
 
 import argparse
@@ -19,7 +22,6 @@ import os
 import re
 import subprocess
 import sys
-import tempfile
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -32,13 +34,12 @@ PERIOD = 2560
 # Repeated route between two units, port buffers included. The driver must
 # deliver a net this much before the receiver's input delay.
 ROUTE = 320
-# Clock to output of the launching flop and its wire to the port
-LAUNCH = 240
-# One level of two-input logic at the slow corner, with its wire
-LEVEL = 40
+# Layout margin on the delays of unit synthesis, whose cells are not yet
+# sized for their wires
+MARGIN = 1.15
 # Arrivals are rounded up to this step, so that a small change of logic
-# depth seldom moves a budget
-GRID = 80
+# seldom moves a budget
+GRID = 40
 # The receiver of any net keeps at least this much of the cycle
 RECEIVER_MIN = 480
 # The release of the reset synchronizer, buffered over the die to each unit
@@ -86,6 +87,88 @@ def unit_netlist(unit, work):
     subprocess.run(["yosys", "-q", "-s", str(script)], check=True,
                    env=dict(os.environ, TMPDIR="/tmp"))
     return json.loads(out.read_text())["modules"][unit]
+
+
+STA_SCRIPT = """
+set lib_dir {lib_dir}
+foreach lib [concat [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*] {macro_libs}] {{
+  read_liberty $lib
+}}
+read_verilog {netlist}
+link_design {unit}
+create_clock -name clk -period {period} [get_ports clk]
+create_clock -name launch -period {period}
+set inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay 0 -clock launch $inputs
+set_output_delay 0 -clock clk [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 10 [all_outputs]
+set_input_transition 0 [get_ports rst_n]
+array unset ports_by_name
+foreach port_object [concat [all_inputs] [all_outputs]] {{
+  lappend ports_by_name([regsub {{\\[.*}} [get_name $port_object] ""]) $port_object
+}}
+proc worst {{from to}} {{
+  set ends [find_timing_paths -from $from -to $to -path_delay max]
+  if {{[llength $ends] == 0}} {{
+    return ""
+  }}
+  return [format %.1f [expr {{{period} - [get_property [lindex $ends 0] slack]}}]]
+}}
+set channel [open {queries} r]
+while {{[gets $channel line] >= 0}} {{
+  lassign $line output source
+  if {{![info exists ports_by_name($output)]}} {{
+    continue
+  }}
+  if {{$source eq "<flop>"}} {{
+    set from [get_clocks clk]
+  }} elseif {{[info exists ports_by_name($source)]}} {{
+    set from $ports_by_name($source)
+  }} else {{
+    continue
+  }}
+  puts "delay $output $source [worst $from $ports_by_name($output)]"
+}}
+close $channel
+"""
+
+
+def timed(unit, work, reach):
+    """Returns {output port: {source: ps}} from the unit's synthesized netlist.
+
+    A source is FLOP, for the arrival from the unit's own flops and macros, or
+    an input port, for the delay from that input to the output.
+    """
+    platform = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow")) / "platforms"
+    lib_dir = platform / "asap7/lib/NLDM"
+    synth_dir = work / unit
+    netlist = synth_dir / f"{unit}.v"
+    if not netlist.exists():
+        params = " ".join(f"{k} {v}" for k, v in PARAMS.get(unit, {}).items())
+        # a timing miss of the unit alone still leaves its netlist
+        subprocess.run(["bash", str(ROOT / "syn" / "synth.sh"), str(synth_dir), unit],
+                       env=dict(os.environ, TMPDIR="/tmp", OFG_PARAMS=params),
+                       stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    if not netlist.exists():
+        raise SystemExit(f"port_budgets: synthesis of {unit} left no netlist")
+    queries = work / f"{unit}.queries"
+    queries.write_text("".join(f"{o} {src}\n" for o, sources in reach.items()
+                               for src in sources if src != "rst_n"))
+    script = work / f"{unit}.sta.tcl"
+    script.write_text(STA_SCRIPT.format(
+        lib_dir=lib_dir, period=PERIOD, unit=unit, netlist=netlist, queries=queries,
+        macro_libs=" ".join(str(lib_dir / f"{m}.lib") for m in MACROS)))
+    out = subprocess.run(["sta", "-no_init", "-exit", str(script)], capture_output=True,
+                         text=True, env=dict(os.environ, TMPDIR="/tmp"))
+    result = {o: {} for o in reach}
+    for line in out.stdout.splitlines():
+        fields = line.split()
+        if len(fields) == 4 and fields[0] == "delay":
+            result[fields[1]][fields[2]] = float(fields[3])
+    if not any(result.values()):
+        raise SystemExit(f"port_budgets: no timing of {unit}\n{out.stdout[-2000:]}")
+    return result
 
 
 def levels(module):
@@ -214,15 +297,17 @@ def budgets(classes, wiring, top_inputs, top_outputs):
             raise SystemExit(f"port_budgets: loop through {' '.join(trail + (net,))}")
         unit, port = drivers[net]
         latest = 0
-        for source, depth in classes[unit][port].items():
+        for source, delay in classes[unit][port].items():
             if source == FLOP:
-                start = LAUNCH
+                start = 0
+            elif source == "rst_n":
+                start = RESET
             elif wiring[unit].get(source):
                 start = solve(wiring[unit][source], trail + (net,))
             else:
                 continue
-            latest = max(latest, start + depth * LEVEL)
-        latest = -(-latest // GRID) * GRID
+            latest = max(latest, start + delay * MARGIN)
+        latest = int(-(-latest // GRID) * GRID)
         arrival[net] = latest
         net_budget[net] = latest + ROUTE
         return net_budget[net]
@@ -230,10 +315,10 @@ def budgets(classes, wiring, top_inputs, top_outputs):
     def describe(unit, port):
         paths = classes[unit][port]
         inputs = sorted(p for p in paths if p != FLOP)
+        flop = f"{paths[FLOP]:.0f}" if FLOP in paths else "-"
         if inputs:
-            return "through:" + ",".join(f"{p}/{paths[p]}" for p in inputs)
-        depth = paths.get(FLOP, 0)
-        return "flop" if depth == 0 else f"logic/{depth}"
+            return "through:" + ",".join(f"{p}/{paths[p]:.0f}" for p in inputs) + f",flop/{flop}"
+        return f"flop/{flop}"
 
     rows = []
     problems = []
@@ -286,14 +371,19 @@ def write_table(rows, path):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", default=str(ROOT / "syn" / "pnr" / "port_budgets.tcl"))
-    parser.add_argument("--classes", help="write the gate levels of every output as JSON")
+    parser.add_argument("--classes", help="write the delays of every output as JSON")
+    parser.add_argument("--work", default="build/port_budgets",
+                        help="unit netlists; a unit whose netlist is there is not synthesized again")
     parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
 
-    with tempfile.TemporaryDirectory(dir="/tmp") as work:
-        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            netlists = dict(zip(UNITS, pool.map(lambda u: unit_netlist(u, Path(work)), UNITS)))
-    classes = {unit: levels(netlists[unit]) for unit in UNITS}
+    work = Path(args.work).resolve()
+    work.mkdir(parents=True, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        netlists = dict(zip(UNITS, pool.map(lambda u: unit_netlist(u, work), UNITS)))
+    reach = {unit: levels(netlists[unit]) for unit in UNITS}
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        classes = dict(zip(UNITS, pool.map(lambda u: timed(u, work, reach[u]), UNITS)))
     if args.classes:
         Path(args.classes).write_text(json.dumps(classes, indent=1, sort_keys=True))
 
