@@ -160,15 +160,23 @@ flow() {
 # ----------------------------------------------------------------------------
 # Layout and checks
 # ----------------------------------------------------------------------------
+# PNR_RETIME=1 lays nothing out and times each finished layout in out_dir
+# against the current SDC and port budgets.
+retime=()
+if [[ ${PNR_RETIME:-0} == 1 ]]; then
+  retime=("OFG_RETIME_SDC=$root/syn/pnr/constraints.sdc")
+fi
+
 failed=0
 for unit in "${units[@]}"; do
   log=$out_dir/$unit.log
-  if ! flow "$unit" finish >"$log" 2>&1; then
+  if [[ ${#retime[@]} -eq 0 ]] && ! flow "$unit" finish >"$log" 2>&1; then
     echo "$unit: flow failed, see $log" >&2
     failed=1
     continue
   fi
-  if ! flow "$unit" run RUN_SCRIPT="$root/syn/pnr/report.tcl" >"$out_dir/$unit.report" 2>&1; then
+  if ! flow "$unit" run RUN_SCRIPT="$root/syn/pnr/report.tcl" "${retime[@]}" \
+    >"$out_dir/$unit.report" 2>&1; then
     echo "$unit: report failed, see $out_dir/$unit.report" >&2
     failed=1
   fi

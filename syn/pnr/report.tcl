@@ -6,6 +6,12 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
+
+# A layout finished against earlier port budgets is timed against the
+# current ones
+if {[info exists ::env(OFG_RETIME_SDC)]} {
+  read_sdc $::env(OFG_RETIME_SDC)
+}
 set_propagated_clock [all_clocks]
 
 # ----------------------------------------------------------------------------
