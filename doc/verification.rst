@@ -45,10 +45,11 @@ The suites are given in the table. ``make test`` runs all of them.
        and swap-safety measurements
    * - ``rx``, ``cmp``, ``acc``, ``ist``, ``trg``
      - One unit each
-     - Item timing of the payload FIFO under framer stalls, frame ends and
-       the order of the datagram checks, queue limits, bound arithmetic, key
-       map capacity, back-to-back trigger admission and triggers waiting
-       behind a held confirm
+     - Item timing of the payload FIFO under framer stalls, frame ends,
+       frame lengths and the order of the datagram checks, queue limits,
+       bound arithmetic, key map capacity, the cycle of the map result,
+       back-to-back trigger admission and triggers waiting behind a held
+       confirm
    * - ``model``, ``sw``
      - Python
      - Reference model against onnxruntime, register header
@@ -64,6 +65,8 @@ The cycle figures of the specification for field, constant and derived
 feature landing, tree exits, trigger offer and admission, the outstanding
 table, the STATUS read and a canary abandoned after a read error were written
 from the RTL. ``top.test_port_timing`` checks each of them at the ports.
+Trigger latency and the admission cycle are measured as section 12 describes,
+and the receive checks at the ends of their ranges as section 13 describes.
 
 2. Invariants
 =============
@@ -1001,7 +1004,8 @@ gives the tests per row, with module names of the top suite.
    * - ``LOG_RD_INDEX`` write against a record's ring check, log write error
        against a ``LOG_CTRL`` write
      - ``test_spec_ops::test_log_read_index_meets_claim``,
-       ``test_spec_ops::test_log_enable_and_cause_meet_error_response``
+       ``test_spec_ops::test_log_enable_and_cause_meet_error_response``,
+       ``test_log_error_window::test_record_after_error_response``
    * - Interrupt cause event against its clear
      - ``test_spec_status::test_cause_event_beats_clear``
 
@@ -1010,3 +1014,190 @@ regulator settings and ``eng_halt`` and ``eng_resume`` doorbells, and replays
 admission cycle by cycle against the port, so every trigger's presentation,
 withdrawal and confirm or cancel and counters 16 to 23 and 33 are checked per
 round. Each test prints its seed, and ``OFG_HALT_SEED`` runs another one.
+
+``top.test_log_error_window::test_record_after_error_response`` answers a log
+burst with SLVERR after a write-response latency of 5 to 15 cycles, and for
+every latency lengthens a second message so that its record reaches the log
+in each cycle from two cycles before the error response to ten cycles after
+it. Every trial must leave counters 34, 35 and 36 unchanged, count every
+failed burst under counter 37, clear ``LOG_CTRL.enable`` and keep
+``LOG_WR_INDEX`` on the failed slot. After ``LOG_CTRL.enable`` is written
+again, the next record must land on that slot with its gap bit set and be
+counted once under counter 34. The log checker asserts the same rule on every
+test (``a_error_stops_records``): in the cycle after an error response no
+record is taken or counted as dropped, unless logging was re-enabled during a
+recovery in the cycle of the response.
+
+12. Latency
+===========
+
+12.1 Measurement
+----------------
+
+The testbench measures the latency of every trigger record whose message the
+reference model can place. The model gives the body byte of the last feature
+the decision needed, never earlier than the type byte. For a decision on the
+score this is the latest byte among the features on the paths of all trees,
+and for an early decision the latest among the features on the paths of the
+trees that had exited when the bounds fixed it. A derived feature counts with
+the last byte of the key, or of the price when a derived select of the
+message needs the price. The key counts as needed in every case, because a
+buy or sell is admitted only once its lookup has returned. The testbench
+places that byte in the XGMII word that carries it, from the start cycle and
+start lane of the frame, and the latency is the number of cycles from that
+word to the cycle in which the trigger's ``tvalid`` rises. A latency test
+fails when a trigger takes longer than 16 cycles on a shape of up to 32 trees
+or longer than 20 cycles on 64 or 128 trees.
+
+``top.test_latency`` measures random messages on every shape and the worst
+legal case of each term of the latency budget (Microarchitecture, section
+4.1): eight one-byte fields that complete in the message's last receive word,
+six derived features behind a key that ends the message, four needed records
+of one lane that land in one beat, every tree of a depth-4 group exiting in
+one cycle, four features of about 512 nodes each in back-to-back words of two
+messages, and a decision taken long before a late key, mapped and unmapped.
+
+12.2 Features at the node limit
+-------------------------------
+
+``top.test_latency_limit`` loads profiles whose heavy features drive up to
+512 nodes each and land in one beat, so that the terms of the budget add up.
+Every profile places the key so that it ends in the data item of the type
+byte in the first message of a datagram, which every isolated message is. A
+test loads its profiles one after another with a reset between them, prints
+the worst latency of every profile with the layout that gave it, and fails
+when any trigger misses the target of its shape. The tests are listed in the
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Profiles and messages
+   * - ``test_latency_derived_on_key_depth6``
+     - 32 trees of depth 6, tree i testing only derived feature i mod 4
+       (selects 0, 1, 2 and 5, 504 nodes each) on a key at body bytes 1 to 4,
+       which is the worked case of the Microarchitecture, section 4.1. 24
+       messages of 10 to 60 bytes, each alone in its frame
+   * - ``test_latency_derived_on_key_line_rate_depth6``
+     - The same profile, six datagrams of 32- to 60-byte messages back to
+       back
+   * - ``test_latency_limit_isolated_depth4``, ``_depth5``, ``_depth6`` and
+       ``_depth7``
+     - Six random profiles per shape, each with 12 messages alone in their
+       frames, every third from lane 4
+   * - ``test_latency_limit_line_rate_depth4``, ``_depth5``, ``_depth6`` and
+       ``_depth7``
+     - Four random profiles per shape, each with six datagrams of 32- to
+       60-byte messages back to back
+
+A random profile puts a derived beat on the key and a beat of fields that end
+in one data item. Its heavy features are three or four derived features,
+three or four fields of that item, or two derived features and up to two
+fields, with up to 512 nodes each. The remaining nodes are spread over the
+other features, a constant among them, and the trees take the heavy features
+in runs of whole groups or shuffled.
+
+Only ``test_latency_limit_isolated_depth5`` passes. The other nine tests fail
+because they miss the latency target of their shape, and each is listed in
+``dv/known_issues.txt`` under its test name with the worst latency it
+measured. The miss follows from terms of the budget that add to the base
+pipeline (Microarchitecture, section 4.1), and the design has not been
+changed for it.
+
+12.3 Admission
+--------------
+
+A buy or sell taken after its key lookup has returned is offered in the cycle
+in which it is taken, whatever its derived features still wait for, so its
+``tvalid`` rises in the next cycle (Interface Specification, section 7.2).
+``top.test_spec_admission`` checks this at the ports. The decision cycle of every message comes from its log record and is
+placed on the port cycles by a read of CYCLE_LO whose address handshake the
+test sees at the port. Every trigger of a decision taken 12 cycles or more
+after the word with the key's last byte must raise ``tvalid`` in the next
+cycle. The margin covers the key's landing about five cycles after that word
+and the map stages behind it. The tests are listed in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``test_late_price_decision_on_score``,
+       ``test_late_price_decision_early``
+     - 16 trees of depth 7 on four 2-byte fields behind the key, a select-3
+       derived feature that no node tests, and the price in the last four
+       bytes of a 150-byte message. 12 messages, each alone in its frame,
+       decided on the score or early
+     - ``tvalid`` of every trigger in the cycle after its decision, and
+       every latency within 16 cycles
+   * - ``test_ordinary_templates_early``
+     - Two templates with derived selects 0 to 5, one with the price behind
+       the key and one with the price last, 32 trees of depth 6 and early
+       decisions. 16 datagrams of eight 120-byte messages at line rate
+     - ``tvalid`` of every checked trigger in the cycle after its decision,
+       with at least one decision taken before its derived beat could land
+   * - ``test_standard_templates_line_rate``
+     - The standard profile with early decisions, six datagrams of thirty
+       32-byte messages at line rate, where the passes of earlier messages
+       hold derived beats
+     - ``tvalid`` of every checked trigger in the cycle after its decision
+
+``ist.test_ist::test_map_result_at_lookup`` checks the cycle of the map
+result at the ports of ofg_ist. The result must leave four clock edges after
+ist takes the key for messages whose price comes up to 30 cycles later, on a
+mapped key, a disabled slot and an unmapped key. A message without a key
+field must get an unmapped, disabled result on slot 0 two clock edges after
+its start, and a message cut before its key an unmapped result after its
+end. Every ist
+unit test also checks that the map result never comes after the derived beat
+and that done never comes before the map result. The ist checker asserts one
+map result per message, done no earlier than the map result, and the map
+result in the cycle after the derive stage of the key pass, and the fsb
+checker asserts one map result per context.
+
+13. Receive checks at their limits
+==================================
+
+The length and truncation checks of the receive path are tested at the ends
+of their ranges (Interface Specification, section 4.1). The expected counter
+steps and frame events of every frame come from the receive check of the
+reference model. The tests are listed in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``top.test_rx_edges::test_short_frames_lane0``, ``_lane4``
+     - Frames of a good preamble and SFD followed by 0 to 24 bytes, each
+       alone, from lane 0 or lane 4
+     - Counters 0, 1, 3 and 4 step once per frame and no other frame counter
+       moves
+   * - ``top.test_rx_edges::test_long_complete_frames``
+     - Complete frames with a good FCS from 2,032 bytes to an IP total length
+       of 65,535, among them the largest datagram the payload FIFO admits and
+       one a byte longer, every eighth 32-byte message on a mapped key
+     - The frame counters of every frame, counter 44 never moving, and every
+       message of an admitted datagram retired (counter 24)
+   * - ``top.test_rx_edges::test_cut_frames_large_total``
+     - Frames with a good FCS over what was sent that end before IP total
+       lengths of 1,200 to 65,535
+     - Counter 44 once per frame, counter 3 where the length is out of range,
+       and admission or drop on the UDP length
+   * - ``rx.test_rx::test_long_frame_truncation``
+     - Complete, cut and padded frames, untagged and tagged, up to the
+       longest IP total length, among them frames that end 0 to 3 bytes after
+       the IP total length
+     - Every frame event, six cut frames, and the datagrams admitted or
+       dropped
+   * - ``rx.test_rx::test_frame_without_bytes``
+     - Frames that end 0 to 9 bytes after the SFD from both start lanes, and
+       a lane-4 frame ended in its SFD word by the ``/S/`` of the next frame
+     - Every frame event, and an FCS result for every frame
+       (``a_fcs_aligned`` of the rx checker)
