@@ -9,8 +9,9 @@ The architecture was reviewed before design work by reviewers who had no part
 in it and read only the requirements and the plan. They worked concrete cases
 through the plan, recomputed its budgets, and reported faults they could show
 with a failing case. A second reading of the plan added the cases of section 3.
-Each row names the test or run that covers it, or says plainly that it is not
-yet covered.
+Cases that tests and synthesis runs showed in the built block are kept in the
+same form (sections 7 and 8). Each row names the test or run that covers it,
+or says plainly that it is not yet covered.
 
 2. Architecture review
 ======================
@@ -236,9 +237,9 @@ findings are listed in the table, numbered after those of section 2.
        regulator or enable, and an unmapped key would need a second
        decision.
      - Medium
-     - A buy or sell waits in fsb for the map result and reaches trg in the
-       cycle the result arrives. Unmapped or disabled is a refusal reason.
-       The key counts as needed for the latency figure.
+     - A buy or sell waits in fsb for the map result and is offered from the
+       cycle after the result arrives (row 30). Unmapped or disabled is a
+       refusal reason. The key counts as needed for the latency figure.
      - ``top.test_latency::test_latency_late_key``,
        ``top.test_errors::test_cut_after_decision``
    * - 14
@@ -535,3 +536,75 @@ listed in the table, numbered after those of section 6.
        landings in one cycle and the limit of two messages exiting per
        cycle.
      - ``top.test_spec_meet::test_two_decisions_in_one_cycle`` (passes)
+
+8. Latency, admission and port budgets of the built block
+=========================================================
+
+The admission and latency tests at the ports and the unit synthesis runs for
+the port budgets showed three faults in the architecture as built. The
+findings are listed in the table, numbered after those of section 7.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - 30
+     - ist sent the map result (slot, mapped, group, enable) only with done,
+       after the message's derived beat had landed, and fsb admitted a buy or
+       sell only on that result. In a template whose derived features follow
+       a late price, a decision that needed neither the price nor a derived
+       feature held its trigger until the price had arrived and the beat had
+       landed, so the distance from the key to the price added to the latency
+       of every trigger of such a message.
+     - High
+     - ist sends the map result from the derive stage of the key pass, four
+       cycles after it takes the key, and fsb keeps it per context. A buy or
+       sell taken before the result is offered from the cycle after it, and
+       one taken later in its own cycle (Interface Specification, section
+       7.2). Done carries only the derived count.
+     - ``top.test_spec_admission`` (four tests, decision cycles from the log
+       against ``tvalid`` at the ports),
+       ``ist.test_ist::test_map_result_at_lookup``, the map-result assertions
+       of the ist and fsb checkers
+   * - 31
+     - The latency budget added to the base pipeline only the last of the
+       terms on a feature's path. The data item window, the first landing
+       beat held four cycles after the type byte's item, the three cycles of
+       a derived beat behind its source field, up to four records per lane
+       and the leaf memories all add up. On 32 trees of depth 6, four derived
+       features of 504 nodes each on a key that ends in the type byte's data
+       item raise ``tvalid`` in cycle 18 against the 16-cycle target.
+     - High
+     - The budget lists every term and works this case through
+       (Microarchitecture, section 4.1). No design change has been made, so
+       the latency target is missed for profiles whose heavy features land
+       in one beat at the node limit, both isolated and at line rate.
+     - ``top.test_latency_limit``, whose nine failing tests are listed as
+       known issues under their test names, while
+       ``test_latency_limit_isolated_depth5`` passes
+   * - 32
+     - Every unit was synthesized and laid out with 768 ps of input delay and
+       768 ps of output delay on every data port. A driver could take up to
+       1,792 ps to its output while the receiver assumed the input at
+       768 ps, so a path that used both shares met timing in both units and
+       took more than a cycle in the block. A net that passes through a unit
+       without a register was timed only inside that unit, and the chains
+       such nets form across several units were never added up.
+     - High
+     - Every net between units has one budget, the time at which it reaches
+       the receiver, which takes it as its input delay while the driver
+       delivers it one 320 ps route earlier. The budgets come from unit
+       synthesis timed alone by OpenSTA with a 15 % layout margin, and a
+       pass-through net carries its input's budget plus the unit's delay and
+       a route (Implementation Notes, section 1). Three chains across three
+       or four units still leave their receiver less than 480 ps, one of them
+       past the end of the cycle, and no RTL change has been made for them.
+     - ``syn/port_budgets.py`` on the unit netlists, which reports every net
+       that reaches its receiver after 2,080 ps, and ``make pnr``, which
+       times every unit layout against the generated budgets. The chains are
+       listed as ``pnr::port_budget_chains``.
