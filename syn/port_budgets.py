@@ -35,8 +35,10 @@ PERIOD = 2560
 # deliver a net this much before the receiver's input delay.
 ROUTE = 320
 # Layout margin on the delays of unit synthesis, whose cells are not yet
-# sized for their wires
+# sized for their wires, and the port buffer and wire that layout adds to
+# every path to an output port
 MARGIN = 1.15
+PORT = 60
 # Arrivals are rounded up to this step, so that a small change of logic
 # seldom moves a budget
 GRID = 40
@@ -306,7 +308,7 @@ def budgets(classes, wiring, top_inputs, top_outputs):
                 start = solve(wiring[unit][source], trail + (net,))
             else:
                 continue
-            latest = max(latest, start + delay * MARGIN)
+            latest = max(latest, start + delay * MARGIN + PORT)
         latest = int(-(-latest // GRID) * GRID)
         arrival[net] = latest
         net_budget[net] = latest + ROUTE
