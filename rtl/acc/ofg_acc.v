@@ -538,9 +538,10 @@ module ofg_acc (
         end
       end
 
-      wire [SLOTS-1:0] at_exit = slot_used & {slot1_ctx == CODE, slot0_ctx == CODE};
-
-      assign busy[gc] = (|at_exit) | (|hit) | dec_wait_q[gc] | score_wait_q[gc];
+      // The exit cycle is left out, so busy comes from registers only. cmp
+      // holds cmp_fsb_busy for the context of every exit in that cycle, and
+      // fsb releases a context only while both flags are clear.
+      assign busy[gc] = (|hit) | dec_wait_q[gc] | score_wait_q[gc];
     end
   endgenerate
 

@@ -328,10 +328,10 @@ class Bench:
             state.score_seen = cycle
             self.scores += 1
 
-        # busy covers the exit cycle, the update cycle and anything waiting
+        # busy covers the read cycle after an exit and anything waiting
         busy = int(dut.acc_fsb_busy.value)
         for ctx, state in self.ctx.items():
-            in_pipe = ctx in self.exit_at.get(cycle, ()) or ctx in self.exit_at.get(cycle - 1, ())
+            in_pipe = ctx in self.exit_at.get(cycle - 1, ())
             waiting = False
             if state.expect is not None and state.dec_seen is None and \
                     state.expect[3] <= cycle and (state.abort is None or state.abort >= cycle):
