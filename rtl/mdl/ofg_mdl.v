@@ -176,12 +176,14 @@ module ofg_mdl (
   // Message start
   // ==========================================================================
   // The switch is decided on the sequence of the starting message, so the
-  // answer to msg already carries the new bank and epoch. The path from
-  // msg_mdl_seq to mdl_msg_epoch crosses both port budgets, so the borrow
-  // tree, the switch and the epoch flips are kept nets, and the switch only
-  // selects the epoch bits that the increment flips. The mapper sees no port
-  // budget and would otherwise chain the borrow and put the carry of the
-  // increment behind the switch.
+  // answer to msg already carries the new bank and epoch. The answer is the
+  // one for a message that starts in this cycle and leaves msg_mdl_start out,
+  // because the start is late in msg and msg reads the answer only at a start.
+  // The path from msg_mdl_seq to mdl_msg_epoch crosses both port budgets, so
+  // the borrow tree, the switch and the epoch flips are kept nets, and the
+  // switch only selects the epoch bits that the increment flips. The mapper
+  // sees no port budget and would otherwise chain the borrow and put the
+  // carry of the increment behind the switch.
   genvar level;
   genvar node;
 
@@ -207,14 +209,15 @@ module ofg_mdl (
 
   // serial arithmetic, only the sign of the distance matters
   (* keep *) wire        seq_reached = ~(msg_mdl_seq[31] ^ armed_target_q[31] ^ seq_borrow[62]);
-  (* keep *) wire        switch_now = msg_mdl_start && armed_q && (armed_next_q || seq_reached);
+  (* keep *) wire        switch_offer = armed_q && (armed_next_q || seq_reached);
+  wire                   switch_now = msg_mdl_start && switch_offer;
   (* keep *) wire [15:0] epoch_flips = epoch_q ^ (epoch_q + 16'd1);
-  wire                   start_bank = switch_now ? armed_bank_q : active_bank_q;
-  wire                   start_valid = switch_now || active_valid_q;
+  wire                   start_bank = switch_offer ? armed_bank_q : active_bank_q;
+  wire                   start_valid = switch_offer || active_valid_q;
 
   assign mdl_msg_bank       = start_bank;
   assign mdl_msg_bank_valid = start_valid;
-  assign mdl_msg_epoch      = epoch_q ^ (epoch_flips & {16{switch_now}});
+  assign mdl_msg_epoch      = epoch_q ^ (epoch_flips & {16{switch_offer}});
 
   // ==========================================================================
   // Status FIFO
