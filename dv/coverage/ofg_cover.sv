@@ -52,7 +52,7 @@ module ofg_cover (
     input wire       mdl_fsb_cny_alloc_valid,
     input wire       fsb_mdl_cny_alloc_ready,
     input wire       mdl_fsb_cny_ann_valid,
-    input wire       fsb_mdl_cny_ann_ready,
+    input wire       fsb_cny_take,
     input wire       mdl_fsb_cny_land_valid,
     input wire [2:0] mdl_fsb_cny_land_ctx,
     input wire       mdl_fsb_cny_end_valid,
@@ -213,7 +213,7 @@ module ofg_cover (
 
   c_canary_frame_announce :
   cover property (@(posedge clk) disable iff (!rst_n)
-      frame_start && mdl_fsb_cny_ann_valid && fsb_mdl_cny_ann_ready);
+      frame_start && fsb_cny_take);
 
   c_canary_frame_alloc :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -425,7 +425,7 @@ bind ofg_top ofg_cover u_cover (
     .mdl_fsb_cny_alloc_valid(mdl_fsb_cny_alloc_valid),
     .fsb_mdl_cny_alloc_ready(fsb_mdl_cny_alloc_ready),
     .mdl_fsb_cny_ann_valid  (mdl_fsb_cny_ann_valid),
-    .fsb_mdl_cny_ann_ready  (fsb_mdl_cny_ann_ready),
+    .fsb_cny_take           (u_fsb.cny_take),
     .mdl_fsb_cny_land_valid (mdl_fsb_cny_land_valid),
     .mdl_fsb_cny_land_ctx   (mdl_fsb_cny_land_ctx),
     .mdl_fsb_cny_end_valid  (mdl_fsb_cny_end_valid),

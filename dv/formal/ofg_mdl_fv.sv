@@ -55,7 +55,7 @@ module ofg_mdl_fv (
       .mdl_fsb_cny_alloc_epoch(),
       .mdl_fsb_cny_alloc_seq  (),
       .mdl_fsb_cny_ann_valid  (),
-      .fsb_mdl_cny_ann_ready  (1'b0),
+      .fsb_mdl_cny_ann_taken  (1'b0),
       .mdl_fsb_cny_ann_ctx    (),
       .mdl_fsb_cny_ann_mask   (),
       .mdl_fsb_cny_ann_feat   (),

@@ -37,7 +37,7 @@ module ofg_mdl_canary (
     output wire [ 15:0] mdl_fsb_cny_alloc_epoch,
     output wire [ 31:0] mdl_fsb_cny_alloc_seq,
     output wire         mdl_fsb_cny_ann_valid,
-    input  wire         fsb_mdl_cny_ann_ready,
+    input  wire         fsb_mdl_cny_ann_taken,
     output wire [  2:0] mdl_fsb_cny_ann_ctx,
     output wire [  7:0] mdl_fsb_cny_ann_mask,
     output wire [ 47:0] mdl_fsb_cny_ann_feat,

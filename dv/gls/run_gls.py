@@ -48,8 +48,8 @@ CONTROL_OUTPUTS = {
         "rx_msg_valid", "rx_busy", "rx_csr_event",
     ],
     "ofg_msg": [
-        "msg_rx_ready", "msg_mdl_start", "msg_fsb_alloc_valid", "msg_fsb_ann_valid",
-        "msg_fsb_land_valid", "msg_fsb_end_valid", "msg_fsb_eof_valid",
+        "msg_rx_ready", "msg_mdl_start", "msg_fsb_alloc_valid", "msg_fsb_ann_open",
+        "msg_fsb_ann_rx", "msg_fsb_land_valid", "msg_fsb_end_valid", "msg_fsb_eof_valid",
         "msg_ist_start_valid", "msg_ist_key_valid", "msg_ist_price_valid",
         "msg_ist_size_valid", "msg_ist_end_valid", "msg_pw_ready", "msg_csr_event",
     ],
@@ -59,7 +59,7 @@ CONTROL_OUTPUTS = {
     ],
     "ofg_fsb": [
         "fsb_msg_alloc_ready", "fsb_msg_ann_ready", "fsb_msg_eof_ready", "fsb_ist_ann_ready",
-        "fsb_mdl_cny_alloc_ready", "fsb_mdl_cny_ann_ready", "fsb_mdl_cny_done_valid",
+        "fsb_mdl_cny_alloc_ready", "fsb_mdl_cny_ann_taken", "fsb_mdl_cny_done_valid",
         "fsb_cmp_push_valid", "fsb_ctx_alloc_valid", "fsb_acc_abort_valid", "fsb_trg_valid",
         "fsb_log_valid", "fsb_mdl_release_valid", "fsb_pw_ready",
     ],

@@ -36,7 +36,7 @@ module ofg_fsb_chk #(
     input logic [CTX_W-1:0] msg_fsb_land_ctx,
     input logic [      7:0] msg_fsb_land_mask,
     input logic [    127:0] msg_fsb_land_value,
-    input logic             fsb_mdl_cny_ann_ready,
+    input logic             fsb_mdl_cny_ann_taken,
     input logic [CTX_W-1:0] mdl_fsb_cny_ann_ctx,
     input logic [      7:0] mdl_fsb_cny_ann_mask,
     input logic [     47:0] mdl_fsb_cny_ann_feat,
@@ -482,6 +482,9 @@ module ofg_fsb_chk #(
   a_canary_yields :
   assert property (@(posedge clk) disable iff (off) !(cny_take && msg_fsb_ann_valid));
 
+  a_canary_taken :
+  assert property (@(posedge clk) disable iff (off) fsb_mdl_cny_ann_taken == $past(cny_take));
+
   a_main_push :
   assert property (@(posedge clk) disable iff (off)
       fsb_cmp_push_valid[0] == main_land_due &&
@@ -729,7 +732,7 @@ module ofg_fsb_chk #(
   a_ready_in_reset :
   assert property (@(posedge clk)
       reset_seen && reset_held && !rst_n |-> !fsb_msg_alloc_ready && !fsb_msg_ann_ready && !fsb_ist_ann_ready &&
-                 !fsb_mdl_cny_alloc_ready && !fsb_mdl_cny_ann_ready &&
+                 !fsb_mdl_cny_alloc_ready && !fsb_mdl_cny_ann_taken &&
                  !fsb_msg_eof_ready && !fsb_pw_ready);
 
 endmodule

@@ -35,7 +35,7 @@ module ofg_mdl_chk (
     input wire         fsb_mdl_cny_alloc_ready,
     input wire         mdl_fsb_cny_alloc_bank,
     input wire         mdl_fsb_cny_ann_valid,
-    input wire         fsb_mdl_cny_ann_ready,
+    input wire         fsb_mdl_cny_ann_taken,
     input wire         mdl_fsb_cny_land_valid,
     input wire         mdl_fsb_cny_end_valid,
     input wire [  6:0] mdl_fsb_cny_end_count,
@@ -80,11 +80,11 @@ module ofg_mdl_chk (
 
   wire [3:0] holders0 = ofg_mdl.holders_q[0];
   wire [3:0] holders1 = ofg_mdl.holders_q[1];
-  wire [1:0] canary_stage = ofg_mdl.u_canary.stage_q;
+  wire [1:0] canary_stage = ofg_mdl.u_canary.stage;
   wire       canary_head_aborted = ofg_mdl.u_canary.head_aborted;
 
   wire       cny_alloc = mdl_fsb_cny_alloc_valid && fsb_mdl_cny_alloc_ready;
-  wire       cny_ann = mdl_fsb_cny_ann_valid && fsb_mdl_cny_ann_ready;
+  wire       cny_offer = mdl_fsb_cny_ann_valid;
 
   // features landed by the open vector
   reg  [6:0] cny_landed_q;
@@ -292,8 +292,14 @@ module ofg_mdl_chk (
 
   // A vector asks for nothing in the cycle after rx_busy, and its landings
   // stop two cycles later.
+  // The held stage and beat count a reported take as an announce of the
+  // cycle before.
+  a_canary_taken_offered :
+  assert property (@(posedge clk) disable iff (off)
+      fsb_mdl_cny_ann_taken |-> $past(mdl_fsb_cny_ann_valid));
+
   a_canary_quiet :
-  assert property (@(posedge clk) disable iff (off) $past(rx_busy) |-> !cny_alloc && !cny_ann);
+  assert property (@(posedge clk) disable iff (off) $past(rx_busy) |-> !cny_alloc && !cny_offer);
 
   a_canary_land_quiet :
   assert property (@(posedge clk) disable iff (off) mdl_fsb_cny_land_valid |-> !$past(
@@ -346,7 +352,7 @@ module ofg_mdl_chk (
 
   a_urgent_no_vector :
   assert property (@(posedge clk) disable iff (off)
-      csr_mdl_urgent |-> !canary_read_start && !cny_alloc && !cny_ann);
+      csr_mdl_urgent |-> !canary_read_start && !cny_alloc && !cny_offer);
 
   a_urgent_start_stops :
   assert property (@(posedge clk) disable iff (off)

@@ -7,6 +7,7 @@ module ofg_msg_chk (
     input logic        clk,
     input logic        rst_n,
     input logic        rx_msg_valid,
+    input logic [ 3:0] rx_msg_bytes,
     input logic        msg_rx_ready,
     input logic        msg_mdl_start,
     input logic        msg_fsb_alloc_valid,
@@ -16,6 +17,11 @@ module ofg_msg_chk (
     input logic        fsb_msg_ann_ready,
     input logic [ 2:0] msg_fsb_ann_ctx,
     input logic [ 7:0] msg_fsb_ann_mask,
+    input logic        msg_fsb_ann_open,
+    input logic [ 7:0] msg_fsb_ann_now,
+    input logic [ 7:0] msg_fsb_ann_wait,
+    input logic [23:0] msg_fsb_ann_lane,
+    input logic        msg_fsb_ann_rx,
     input logic        msg_fsb_land_valid,
     input logic [ 2:0] msg_fsb_land_ctx,
     input logic [ 7:0] msg_fsb_land_mask,
@@ -117,6 +123,22 @@ module ofg_msg_chk (
                    ($countones(
       msg_fsb_ann_mask
   ) <= 8));
+
+  // fsb completes the announce from the split and the rx byte count, and
+  // must get exactly the announce of the walk.
+  logic [7:0] split_mask;
+
+  always_comb begin
+    for (int s = 0; s < 8; s++) begin
+      split_mask[s] = msg_fsb_ann_now[s] ||
+          (msg_fsb_ann_rx && msg_fsb_ann_wait[s] && ({1'b0, msg_fsb_ann_lane[3*s+:3]} < rx_msg_bytes));
+    end
+  end
+
+  a_ann_split :
+  assert property (@(posedge clk) disable iff (off)
+                   split_mask == msg_fsb_ann_mask &&
+                   (msg_fsb_ann_open && split_mask != 8'd0) == msg_fsb_ann_valid);
 
   a_ann_to_land :
   assert property (@(posedge clk) disable iff (off)

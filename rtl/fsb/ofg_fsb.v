@@ -15,10 +15,14 @@ module ofg_fsb (
     msg_fsb_alloc_frame,
     msg_fsb_alloc_stamp,
     msg_fsb_alloc_flags,
-    msg_fsb_ann_valid,
+    msg_fsb_ann_open,
     fsb_msg_ann_ready,
     msg_fsb_ann_ctx,
-    msg_fsb_ann_mask,
+    msg_fsb_ann_now,
+    msg_fsb_ann_wait,
+    msg_fsb_ann_lane,
+    msg_fsb_ann_rx,
+    rx_msg_bytes,
     msg_fsb_ann_feat,
     msg_fsb_land_valid,
     msg_fsb_land_ctx,
@@ -57,7 +61,7 @@ module ofg_fsb (
     mdl_fsb_cny_alloc_epoch,
     mdl_fsb_cny_alloc_seq,
     mdl_fsb_cny_ann_valid,
-    fsb_mdl_cny_ann_ready,
+    fsb_mdl_cny_ann_taken,
     mdl_fsb_cny_ann_ctx,
     mdl_fsb_cny_ann_mask,
     mdl_fsb_cny_ann_feat,
@@ -167,10 +171,14 @@ module ofg_fsb (
   input wire [OFG_FLAGS_W-1:0] msg_fsb_alloc_flags;
 
   // message landing, port 0
-  input wire msg_fsb_ann_valid;
+  input wire msg_fsb_ann_open;
   output wire fsb_msg_ann_ready;
   input wire [CTX_W-1:0] msg_fsb_ann_ctx;
-  input wire [SLOTS-1:0] msg_fsb_ann_mask;
+  input wire [SLOTS-1:0] msg_fsb_ann_now;
+  input wire [SLOTS-1:0] msg_fsb_ann_wait;
+  input wire [3*SLOTS-1:0] msg_fsb_ann_lane;
+  input wire msg_fsb_ann_rx;
+  input wire [3:0] rx_msg_bytes;
   input wire [SLOTS*ID_W-1:0] msg_fsb_ann_feat;
   input wire msg_fsb_land_valid;
   input wire [CTX_W-1:0] msg_fsb_land_ctx;
@@ -215,7 +223,7 @@ module ofg_fsb (
   input wire [OFG_EPOCH_W-1:0] mdl_fsb_cny_alloc_epoch;
   input wire [OFG_SEQ_W-1:0] mdl_fsb_cny_alloc_seq;
   input wire mdl_fsb_cny_ann_valid;
-  output wire fsb_mdl_cny_ann_ready;
+  output wire fsb_mdl_cny_ann_taken;
   input wire [CTX_W-1:0] mdl_fsb_cny_ann_ctx;
   input wire [SLOTS-1:0] mdl_fsb_cny_ann_mask;
   input wire [SLOTS*ID_W-1:0] mdl_fsb_cny_ann_feat;
@@ -298,21 +306,41 @@ module ofg_fsb (
   output wire fsb_pw_ready;
 
   // ==========================================================================
+  // Msg announce
+  // ==========================================================================
+  // The msg announce is completed here from the byte count of the word that
+  // rx hands msg in this cycle, because that count arrives too late to pass
+  // through msg. A waiting slot lands when the count exceeds its lane.
+  reg [SLOTS-1:0] msg_fsb_ann_mask;
+  integer m;
+
+  always @(*) begin
+    for (m = 0; m < SLOTS; m = m + 1) begin
+      msg_fsb_ann_mask[m] = msg_fsb_ann_now[m] || (msg_fsb_ann_rx && msg_fsb_ann_wait[m] &&
+                            ({1'b0, msg_fsb_ann_lane[3*m+:3]} < rx_msg_bytes));
+    end
+  end
+
+  wire msg_fsb_ann_valid = msg_fsb_ann_open && (|msg_fsb_ann_mask);
+
+  // ==========================================================================
   // Announce acceptance
   // ==========================================================================
   // An announce is taken only while cmp guarantees room for the pushes two
   // cycles later. The canary announces only in a cycle that msg leaves free.
+  // Its take is reported to mdl one cycle later, because the msg announce
+  // valid arrives too late to return to mdl in the same cycle.
   reg  run_q;
 
   wire land_open = run_q & cmp_fsb_ready;
+  wire cny_ready = land_open & ~msg_fsb_ann_valid;
 
-  assign fsb_msg_ann_ready     = land_open;
-  assign fsb_mdl_cny_ann_ready = land_open & ~msg_fsb_ann_valid;
-  assign fsb_ist_ann_ready     = land_open;
-  assign fsb_pw_ready          = run_q;
+  assign fsb_msg_ann_ready = land_open;
+  assign fsb_ist_ann_ready = land_open;
+  assign fsb_pw_ready      = run_q;
 
   wire                      msg_take = msg_fsb_ann_valid & fsb_msg_ann_ready;
-  wire                      cny_take = mdl_fsb_cny_ann_valid & fsb_mdl_cny_ann_ready;
+  wire                      cny_take = mdl_fsb_cny_ann_valid & cny_ready;
   wire                      ist_take = ist_fsb_ann_valid & fsb_ist_ann_ready;
 
   // ==========================================================================
@@ -350,6 +378,8 @@ module ofg_fsb (
       ist_mask_s1 <= ist_take ? ist_fsb_ann_mask : {IST_SLOTS{1'b0}};
     end
   end
+
+  assign fsb_mdl_cny_ann_taken = main_cny_s1;
 
   always @(posedge clk) begin
     main_feat_s1 <= cny_take ? mdl_fsb_cny_ann_feat : msg_fsb_ann_feat;

@@ -45,7 +45,7 @@ module ofg_mdl_canary (
     output wire [ 15:0] mdl_fsb_cny_alloc_epoch,
     output wire [ 31:0] mdl_fsb_cny_alloc_seq,
     output wire         mdl_fsb_cny_ann_valid,
-    input  wire         fsb_mdl_cny_ann_ready,
+    input  wire         fsb_mdl_cny_ann_taken,
     output wire [  2:0] mdl_fsb_cny_ann_ctx,
     output wire [  7:0] mdl_fsb_cny_ann_mask,
     output wire [ 47:0] mdl_fsb_cny_ann_feat,
@@ -162,23 +162,29 @@ module ofg_mdl_canary (
   // ==========================================================================
   // Injection
   // ==========================================================================
-  reg [1:0] stage_q;
+  reg [1:0] stage_held_q;
   reg [2:0] ctx_q;
-  reg [BEAT_W-1:0] beat_q;
+  reg [BEAT_W-1:0] beat_held_q;
   reg run_slot_q;
-  reg land_s1;
   reg [2:0] land_ctx_s1;
   reg land_s2;
   reg [2:0] land_ctx_s2;
   reg [127:0] land_value_s2;
 
-  wire alloc_valid = run_q & ~stop & (stage_q == ST_IDLE) & slot_full_q[run_slot_q] & quiet &
+  // fsb takes an announce in the cycle it is offered and reports it one
+  // cycle later, because its arbitration with the live announce is too late
+  // for this unit. The held stage and beat leave that announce out, and the
+  // report adds it, so the stage and beat equal those of a same-cycle ready.
+  wire land_s1 = fsb_mdl_cny_ann_taken;
+  wire [BEAT_W-1:0] beat = beat_held_q + {{(BEAT_W - 1) {1'b0}}, land_s1};
+  wire [1:0] stage = (land_s1 && (beat_held_q == LAST_FEATURE_BEAT)) ? ST_ENDING : stage_held_q;
+
+  wire alloc_valid = run_q & ~stop & (stage == ST_IDLE) & slot_full_q[run_slot_q] & quiet &
                      (live_q != LIVE[LIVE_W-1:0]) & (cursor_q != count_q);
   wire alloc_fire = alloc_valid & fsb_mdl_cny_alloc_ready;
-  wire ann_valid = (stage_q == ST_ANNOUNCE) & quiet & ~halt;
-  wire ann_fire = ann_valid & fsb_mdl_cny_ann_ready;
-  wire end_valid = ((stage_q == ST_ENDING) | (stage_q == ST_DRAIN)) & ~land_s1 & ~land_s2;
-  wire end_abort = (stage_q == ST_DRAIN);
+  wire ann_valid = (stage == ST_ANNOUNCE) & quiet & ~halt;
+  wire end_valid = ((stage == ST_ENDING) | (stage == ST_DRAIN)) & ~land_s1 & ~land_s2;
+  wire end_abort = (stage == ST_DRAIN);
 
   assign mdl_fsb_cny_alloc_valid = alloc_valid;
   assign mdl_fsb_cny_alloc_bank  = bank_q;
@@ -189,7 +195,7 @@ module ofg_mdl_canary (
   genvar lane;
   generate
     for (lane = 0; lane < OFG_MSG_LAND; lane = lane + 1) begin : g_feat
-      assign mdl_fsb_cny_ann_feat[lane*OFG_FEAT_ID_W+:OFG_FEAT_ID_W] = {beat_q[2:0], lane[2:0]};
+      assign mdl_fsb_cny_ann_feat[lane*OFG_FEAT_ID_W+:OFG_FEAT_ID_W] = {beat[2:0], lane[2:0]};
     end
   endgenerate
 
@@ -204,7 +210,7 @@ module ofg_mdl_canary (
 
   assign mdl_fsb_cny_end_valid  = end_valid;
   assign mdl_fsb_cny_end_ctx    = ctx_q;
-  assign mdl_fsb_cny_end_count  = {beat_q[3:0], 3'd0};
+  assign mdl_fsb_cny_end_count  = {beat[3:0], 3'd0};
   assign mdl_fsb_cny_end_flags  = end_abort ? (6'd1 << OFG_FLAG_ABORT) : 6'd0;
 
   // ==========================================================================
@@ -218,8 +224,8 @@ module ofg_mdl_canary (
       .ADDR_W(4)
   ) u_buffer (
       .clk    (clk),
-      .rd_en  (stage_q == ST_ANNOUNCE),
-      .rd_addr({run_slot_q, beat_q[2:0]}),
+      .rd_en  (stage == ST_ANNOUNCE),
+      .rd_addr({run_slot_q, beat[2:0]}),
       .rd_data(buffer_rd_data),
       .wr_en  (beat_fire && (fill_beat_q != SCORE_BEAT)),
       .wr_addr({fill_slot_q, fill_beat_q[2:0]}),
@@ -253,7 +259,7 @@ module ofg_mdl_canary (
   // ==========================================================================
   // Run completion
   // ==========================================================================
-  wire finish = run_q & (stage_q == ST_IDLE) & (live_q == {LIVE_W{1'b0}}) & ~read_open_q &
+  wire finish = run_q & (stage == ST_IDLE) & (live_q == {LIVE_W{1'b0}}) & ~read_open_q &
                 (stop | (checked_q == count_q));
 
   always @(posedge clk or negedge rst_n) begin
@@ -276,11 +282,10 @@ module ofg_mdl_canary (
       slot_full_q       <= {SLOTS{1'b0}};
       slot_score_q[0]   <= 24'd0;
       slot_score_q[1]   <= 24'd0;
-      stage_q           <= ST_IDLE;
+      stage_held_q      <= ST_IDLE;
       ctx_q             <= 3'd0;
-      beat_q            <= {BEAT_W{1'b0}};
+      beat_held_q       <= {BEAT_W{1'b0}};
       run_slot_q        <= 1'b0;
-      land_s1           <= 1'b0;
       land_ctx_s1       <= 3'd0;
       land_s2           <= 1'b0;
       land_ctx_s2       <= 3'd0;
@@ -350,32 +355,28 @@ module ofg_mdl_canary (
       end
 
       // announce and landing pipeline
-      land_s1     <= ann_fire;
-      land_ctx_s1 <= ctx_q;
-      land_s2     <= land_s1;
-      land_ctx_s2 <= land_ctx_s1;
+      land_ctx_s1  <= ctx_q;
+      land_s2      <= land_s1;
+      land_ctx_s2  <= land_ctx_s1;
 
-      case (stage_q)
+      stage_held_q <= stage;
+      beat_held_q  <= beat;
+      case (stage)
         ST_IDLE: begin
           if (alloc_fire) begin
-            stage_q <= ST_ANNOUNCE;
-            ctx_q   <= fsb_mdl_cny_alloc_ctx;
-            beat_q  <= {BEAT_W{1'b0}};
+            stage_held_q <= ST_ANNOUNCE;
+            ctx_q        <= fsb_mdl_cny_alloc_ctx;
+            beat_held_q  <= {BEAT_W{1'b0}};
           end
         end
         ST_ANNOUNCE: begin
           if (!quiet || halt) begin
-            stage_q <= ST_DRAIN;
-          end else if (ann_fire) begin
-            beat_q <= beat_q + 4'd1;
-            if (beat_q == LAST_FEATURE_BEAT) begin
-              stage_q <= ST_ENDING;
-            end
+            stage_held_q <= ST_DRAIN;
           end
         end
         default: begin
           if (end_fire) begin
-            stage_q <= ST_IDLE;
+            stage_held_q <= ST_IDLE;
           end
         end
       endcase

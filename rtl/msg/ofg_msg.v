@@ -32,10 +32,13 @@ module ofg_msg (
     msg_fsb_alloc_frame,
     msg_fsb_alloc_stamp,
     msg_fsb_alloc_flags,
-    msg_fsb_ann_valid,
+    msg_fsb_ann_open,
     fsb_msg_ann_ready,
     msg_fsb_ann_ctx,
-    msg_fsb_ann_mask,
+    msg_fsb_ann_now,
+    msg_fsb_ann_wait,
+    msg_fsb_ann_lane,
+    msg_fsb_ann_rx,
     msg_fsb_ann_feat,
     msg_fsb_land_valid,
     msg_fsb_land_ctx,
@@ -138,10 +141,13 @@ module ofg_msg (
   output wire [OFG_FLAGS_W-1:0] msg_fsb_alloc_flags;
 
   // feature landing
-  output wire msg_fsb_ann_valid;
+  output wire msg_fsb_ann_open;
   input wire fsb_msg_ann_ready;
   output wire [OFG_CTX_W-1:0] msg_fsb_ann_ctx;
-  output wire [LANDINGS-1:0] msg_fsb_ann_mask;
+  output wire [LANDINGS-1:0] msg_fsb_ann_now;
+  output wire [LANDINGS-1:0] msg_fsb_ann_wait;
+  output wire [3*LANDINGS-1:0] msg_fsb_ann_lane;
+  output wire msg_fsb_ann_rx;
   output wire [LANDINGS*OFG_FEAT_ID_W-1:0] msg_fsb_ann_feat;
   output wire msg_fsb_land_valid;
   output wire [OFG_CTX_W-1:0] msg_fsb_land_ctx;
@@ -197,11 +203,11 @@ module ofg_msg (
   // ==========================================================================
   // Receive items and word ring
   // ==========================================================================
-  // take_data and retain are read by the bound checker only
+  // retain is read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                         take_data;
   wire [      OFG_GWORD_W-1:0] retain;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                         take_data;
   wire [      OFG_GWORD_W-1:0] wq_q;
   wire [    RING_WORDS*64-1:0] word_ring;
   wire [      OFG_GWORD_W-1:0] frame_word;
@@ -209,6 +215,9 @@ module ofg_msg (
   wire [                  3:0] word_bytes;
   wire                         word_last;
   wire                         word_avail;
+  wire                         word_at_rx;
+  wire                         word_first;
+  wire [                  3:0] word_ring_bytes;
   wire                         cq_valid;
   wire                         cq_end;
   wire [      OFG_GWORD_W-1:0] cq_at;
@@ -262,6 +271,9 @@ module ofg_msg (
       .word_bytes(word_bytes),
       .word_last (word_last),
       .word_avail(word_avail),
+      .word_at_rx(word_at_rx),
+      .word_first(word_first),
+      .word_ring_bytes(word_ring_bytes),
       .cq_valid  (cq_valid),
       .cq_end    (cq_end),
       .cq_at     (cq_at),
@@ -533,6 +545,10 @@ module ofg_msg (
   // ==========================================================================
   // Landing list walk
   // ==========================================================================
+  // The whole announce stays inside for the table reads and the checker.
+  // fsb rebuilds it from the split and the rx byte count.
+  wire                           msg_fsb_ann_valid;
+  wire [           LANDINGS-1:0] msg_fsb_ann_mask;
   wire                           ist_ok;
   wire                           ends_idle;
   wire                           slot_bank;
@@ -585,12 +601,19 @@ module ofg_msg (
       .avail_word (frame_word),
       .avail_valid(word_avail),
       .avail_bytes(word_bytes),
+      .avail_at_rx(word_at_rx),
+      .avail_first(word_first),
+      .avail_ring_bytes(word_ring_bytes),
       .ann_ready  (fsb_msg_ann_ready),
       .ist_ok     (ist_ok),
       .ends_idle  (ends_idle),
       .ann_valid  (msg_fsb_ann_valid),
       .ann_ctx    (msg_fsb_ann_ctx),
       .ann_mask   (msg_fsb_ann_mask),
+      .ann_open   (msg_fsb_ann_open),
+      .ann_now    (msg_fsb_ann_now),
+      .ann_wait   (msg_fsb_ann_wait),
+      .ann_lane   (msg_fsb_ann_lane),
       .ann_feat   (msg_fsb_ann_feat),
       .slot_bank  (slot_bank),
       .slot_raw   (slot_raw),
@@ -613,6 +636,7 @@ module ofg_msg (
       .ev_held    (ev_held)
   );
 
+  assign msg_fsb_ann_rx    = take_data;
   assign msg_fsb_eof_frame = cur_frame;
   assign msg_fsb_eof_ok    = cur_ok;
 

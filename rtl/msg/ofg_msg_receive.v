@@ -22,6 +22,9 @@ module ofg_msg_receive (
     word_bytes,
     word_last,
     word_avail,
+    word_at_rx,
+    word_first,
+    word_ring_bytes,
     cq_valid,
     cq_end,
     cq_at,
@@ -75,6 +78,9 @@ module ofg_msg_receive (
   output wire [3:0] word_bytes;
   output wire word_last;
   output wire word_avail;
+  output wire word_at_rx;
+  output wire word_first;
+  output wire [3:0] word_ring_bytes;
 
   // start and end items
   output wire cq_valid;
@@ -199,10 +205,13 @@ module ofg_msg_receive (
   wire at_next = frame_word == wq_q;
   wire item_first = cq_held && (cq_at_q[cq_head_q] == frame_word);
 
-  assign word_data  = at_next ? rx_data : ring_q[frame_word[RING_W-1:0]];
-  assign word_bytes = at_next ? rx_bytes : ring_bytes_q[frame_word[RING_W-1:0]];
-  assign word_last  = at_next ? rx_last : ring_last_q[frame_word[RING_W-1:0]];
-  assign word_avail = (!at_next || take_data) && !item_first;
+  assign word_data       = at_next ? rx_data : ring_q[frame_word[RING_W-1:0]];
+  assign word_ring_bytes = ring_bytes_q[frame_word[RING_W-1:0]];
+  assign word_bytes      = at_next ? rx_bytes : word_ring_bytes;
+  assign word_last       = at_next ? rx_last : ring_last_q[frame_word[RING_W-1:0]];
+  assign word_avail      = (!at_next || take_data) && !item_first;
+  assign word_at_rx      = at_next;
+  assign word_first      = item_first;
 
   // ==========================================================================
   // Word ring retention

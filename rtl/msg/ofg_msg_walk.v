@@ -35,12 +35,19 @@ module ofg_msg_walk (
     avail_word,
     avail_valid,
     avail_bytes,
+    avail_at_rx,
+    avail_first,
+    avail_ring_bytes,
     ann_ready,
     ist_ok,
     ends_idle,
     ann_valid,
     ann_ctx,
     ann_mask,
+    ann_open,
+    ann_now,
+    ann_wait,
+    ann_lane,
     ann_feat,
     slot_bank,
     slot_raw,
@@ -117,6 +124,9 @@ module ofg_msg_walk (
   input wire [OFG_GWORD_W-1:0] avail_word;
   input wire avail_valid;
   input wire [3:0] avail_bytes;
+  input wire avail_at_rx;
+  input wire avail_first;
+  input wire [3:0] avail_ring_bytes;
 
   // back-pressure
   input wire ann_ready;
@@ -127,6 +137,10 @@ module ofg_msg_walk (
   output wire ann_valid;
   output wire [OFG_CTX_W-1:0] ann_ctx;
   output wire [SLOTS-1:0] ann_mask;
+  output wire ann_open;
+  output wire [SLOTS-1:0] ann_now;
+  output wire [SLOTS-1:0] ann_wait;
+  output wire [SLOTS*3-1:0] ann_lane;
   output wire [SLOTS*OFG_FEAT_ID_W-1:0] ann_feat;
   output wire slot_bank;
   output wire [SLOTS*OFG_RAW_W-1:0] slot_raw;
@@ -250,6 +264,67 @@ module ofg_msg_walk (
       lands[t] = taken[t] && entry[t][OFG_TPL_LAND_BIT];
     end
   end
+
+  // ==========================================================================
+  // Announce split on the rx byte count
+  // ==========================================================================
+  // The announce is sent to fsb in two parts, so that the byte count of the
+  // word arriving from rx in this cycle goes to fsb directly and not through
+  // this unit. A slot lands now when it and every slot before it are ready
+  // without that count. It waits on the count when every slot up to it that
+  // is not ready lies in the arriving word, and it then lands when the count
+  // exceeds the highest lane among them. fsb rebuilds ann_mask exactly.
+
+  // index of the highest set bit, flat for depth
+  function automatic [2:0] top_lane;
+    // lane 0 gives the same index as no lane
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [7:0] lanes;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      top_lane[2] = |lanes[7:4];
+      top_lane[1] = (|lanes[7:6]) || (!(|lanes[5:4]) && (|lanes[3:2]));
+      top_lane[0] = lanes[7] || (lanes[5] && !lanes[6]) || (lanes[3] && !(|lanes[6:4])) ||
+                    (lanes[1] && !(|lanes[6:2]));
+    end
+  endfunction
+
+  reg [SLOTS-1:0] ready_now;
+  reg [SLOTS-1:0] ready_late;
+  reg [8*SLOTS-1:0] lane_late;
+  integer u;
+
+  always @(*) begin
+    lane_late = {8 * SLOTS{1'b0}};
+    for (u = 0; u < SLOTS; u = u + 1) begin
+      ready_now[u] = settled[u] ||
+          (waiting[u] && !avail_at_rx && !avail_first && ({1'b0, gpos[u][2:0]} < avail_ring_bytes));
+      ready_late[u] = ready_now[u] || (waiting[u] && avail_at_rx && !avail_first);
+      if (!ready_now[u]) begin
+        lane_late[SLOTS*gpos[u][2:0]+u] = 1'b1;
+      end
+    end
+  end
+
+  // lane_late holds lane k of slot s at SLOTS * k + s, so every prefix
+  // below is a reduction and maps to a balanced tree
+  genvar h;
+  genvar k;
+  generate
+    for (h = 0; h < SLOTS; h = h + 1) begin : g_split
+      wire [7:0] lanes_up_to;
+
+      for (k = 0; k < 8; k = k + 1) begin : g_lane
+        assign lanes_up_to[k] = |lane_late[SLOTS*k+:h+1];
+      end
+
+      assign ann_now[h]       = (&ready_now[h:0]) && entry[h][OFG_TPL_LAND_BIT];
+      assign ann_wait[h]      = (&ready_late[h:0]) && entry[h][OFG_TPL_LAND_BIT];
+      assign ann_lane[3*h+:3] = top_lane(lanes_up_to);
+    end
+  endgenerate
+
+  assign ann_open = normal && ist_ok;
 
   // ==========================================================================
   // Beat and progress

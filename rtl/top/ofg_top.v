@@ -146,10 +146,13 @@ module ofg_top (
   wire [               OFG_FRAME_W-1:0] msg_fsb_alloc_frame;
   wire [               OFG_STAMP_W-1:0] msg_fsb_alloc_stamp;
   wire [               OFG_FLAGS_W-1:0] msg_fsb_alloc_flags;
-  wire                                  msg_fsb_ann_valid;
+  wire                                  msg_fsb_ann_open;
   wire                                  fsb_msg_ann_ready;
   wire [                 OFG_CTX_W-1:0] msg_fsb_ann_ctx;
-  wire [              OFG_MSG_LAND-1:0] msg_fsb_ann_mask;
+  wire [              OFG_MSG_LAND-1:0] msg_fsb_ann_now;
+  wire [              OFG_MSG_LAND-1:0] msg_fsb_ann_wait;
+  wire [            3*OFG_MSG_LAND-1:0] msg_fsb_ann_lane;
+  wire                                  msg_fsb_ann_rx;
   wire [OFG_MSG_LAND*OFG_FEAT_ID_W-1:0] msg_fsb_ann_feat;
   wire                                  msg_fsb_land_valid;
   wire [                 OFG_CTX_W-1:0] msg_fsb_land_ctx;
@@ -280,7 +283,7 @@ module ofg_top (
   wire [               OFG_EPOCH_W-1:0] mdl_fsb_cny_alloc_epoch;
   wire [                 OFG_SEQ_W-1:0] mdl_fsb_cny_alloc_seq;
   wire                                  mdl_fsb_cny_ann_valid;
-  wire                                  fsb_mdl_cny_ann_ready;
+  wire                                  fsb_mdl_cny_ann_taken;
   wire [                 OFG_CTX_W-1:0] mdl_fsb_cny_ann_ctx;
   wire [              OFG_MSG_LAND-1:0] mdl_fsb_cny_ann_mask;
   wire [OFG_MSG_LAND*OFG_FEAT_ID_W-1:0] mdl_fsb_cny_ann_feat;
@@ -417,10 +420,13 @@ module ofg_top (
       .msg_fsb_alloc_frame    (msg_fsb_alloc_frame),
       .msg_fsb_alloc_stamp    (msg_fsb_alloc_stamp),
       .msg_fsb_alloc_flags    (msg_fsb_alloc_flags),
-      .msg_fsb_ann_valid      (msg_fsb_ann_valid),
+      .msg_fsb_ann_open       (msg_fsb_ann_open),
       .fsb_msg_ann_ready      (fsb_msg_ann_ready),
       .msg_fsb_ann_ctx        (msg_fsb_ann_ctx),
-      .msg_fsb_ann_mask       (msg_fsb_ann_mask),
+      .msg_fsb_ann_now        (msg_fsb_ann_now),
+      .msg_fsb_ann_wait       (msg_fsb_ann_wait),
+      .msg_fsb_ann_lane       (msg_fsb_ann_lane),
+      .msg_fsb_ann_rx         (msg_fsb_ann_rx),
       .msg_fsb_ann_feat       (msg_fsb_ann_feat),
       .msg_fsb_land_valid     (msg_fsb_land_valid),
       .msg_fsb_land_ctx       (msg_fsb_land_ctx),
@@ -543,10 +549,14 @@ module ofg_top (
       .msg_fsb_alloc_frame    (msg_fsb_alloc_frame),
       .msg_fsb_alloc_stamp    (msg_fsb_alloc_stamp),
       .msg_fsb_alloc_flags    (msg_fsb_alloc_flags),
-      .msg_fsb_ann_valid      (msg_fsb_ann_valid),
+      .msg_fsb_ann_open       (msg_fsb_ann_open),
       .fsb_msg_ann_ready      (fsb_msg_ann_ready),
       .msg_fsb_ann_ctx        (msg_fsb_ann_ctx),
-      .msg_fsb_ann_mask       (msg_fsb_ann_mask),
+      .msg_fsb_ann_now        (msg_fsb_ann_now),
+      .msg_fsb_ann_wait       (msg_fsb_ann_wait),
+      .msg_fsb_ann_lane       (msg_fsb_ann_lane),
+      .msg_fsb_ann_rx         (msg_fsb_ann_rx),
+      .rx_msg_bytes           (rx_msg_bytes),
       .msg_fsb_ann_feat       (msg_fsb_ann_feat),
       .msg_fsb_land_valid     (msg_fsb_land_valid),
       .msg_fsb_land_ctx       (msg_fsb_land_ctx),
@@ -585,7 +595,7 @@ module ofg_top (
       .mdl_fsb_cny_alloc_epoch(mdl_fsb_cny_alloc_epoch),
       .mdl_fsb_cny_alloc_seq  (mdl_fsb_cny_alloc_seq),
       .mdl_fsb_cny_ann_valid  (mdl_fsb_cny_ann_valid),
-      .fsb_mdl_cny_ann_ready  (fsb_mdl_cny_ann_ready),
+      .fsb_mdl_cny_ann_taken  (fsb_mdl_cny_ann_taken),
       .mdl_fsb_cny_ann_ctx    (mdl_fsb_cny_ann_ctx),
       .mdl_fsb_cny_ann_mask   (mdl_fsb_cny_ann_mask),
       .mdl_fsb_cny_ann_feat   (mdl_fsb_cny_ann_feat),
@@ -793,7 +803,7 @@ module ofg_top (
       .mdl_fsb_cny_alloc_epoch(mdl_fsb_cny_alloc_epoch),
       .mdl_fsb_cny_alloc_seq  (mdl_fsb_cny_alloc_seq),
       .mdl_fsb_cny_ann_valid  (mdl_fsb_cny_ann_valid),
-      .fsb_mdl_cny_ann_ready  (fsb_mdl_cny_ann_ready),
+      .fsb_mdl_cny_ann_taken  (fsb_mdl_cny_ann_taken),
       .mdl_fsb_cny_ann_ctx    (mdl_fsb_cny_ann_ctx),
       .mdl_fsb_cny_ann_mask   (mdl_fsb_cny_ann_mask),
       .mdl_fsb_cny_ann_feat   (mdl_fsb_cny_ann_feat),
