@@ -221,9 +221,11 @@ module ofg_acc_fv (
   reg [CTX-1:0] release_fire;
   integer c;
 
+  // cmp keeps a context busy in the cycle of its exits
   always @(*) begin
     for (c = 0; c < CTX; c = c + 1) begin
       release_fire[c] = release_request[c] && allocated_q[c] && !acc_busy[c] &&
+          !(|exit_now[2*c+:2]) &&
           (!live_q[c] || aborted_q[c] || (exited_q[2*c+:2] == 2'b11 && decided_q[c] &&
                                           scored_q[c]));
     end
