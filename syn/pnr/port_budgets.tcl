@@ -31,42 +31,45 @@ set ofg_port_budgets {
   ofg_msg  cfg_seq_off                  input    600 -
   ofg_msg  cfg_seq_width                input    600 -
   ofg_msg  cfg_type_off                 input    600 -
-  ofg_msg  fsb_msg_alloc_ctx            input    720 -
-  ofg_msg  fsb_msg_alloc_ready          input   1000 -
-  ofg_msg  fsb_msg_ann_ready            input   1080 -
+  ofg_msg  fsb_msg_alloc_ctx            input    760 -
+  ofg_msg  fsb_msg_alloc_ready          input   1040 -
+  ofg_msg  fsb_msg_ann_ready            input   1120 -
   ofg_msg  fsb_msg_eof_ready            input    680 -
   ofg_msg  ist_msg_ready                input   1280 -
-  ofg_msg  mdl_msg_bank                 input   2360 -
-  ofg_msg  mdl_msg_bank_valid           input   2320 -
-  ofg_msg  mdl_msg_epoch                input   2400 -
+  ofg_msg  mdl_msg_bank                 input   1560 -
+  ofg_msg  mdl_msg_bank_valid           input   1520 -
+  ofg_msg  mdl_msg_epoch                input   1760 -
   ofg_msg  mdl_pw_addr                  input    520 -
   ofg_msg  mdl_pw_bank                  input    680 -
   ofg_msg  mdl_pw_data                  input    520 -
   ofg_msg  mdl_pw_table                 input    560 -
   ofg_msg  mdl_pw_valid                 input    600 -
   ofg_msg  msg_csr_event                output  2320 flop/156
-  ofg_msg  msg_fsb_alloc_bank           output    80 through:mdl_msg_bank/41,flop/-
-  ofg_msg  msg_fsb_alloc_epoch          output    40 through:mdl_msg_epoch/34,flop/-
-  ofg_msg  msg_fsb_alloc_flags          output  -160 through:mdl_msg_bank/245,mdl_msg_bank_valid/137,flop/295
+  ofg_msg  msg_fsb_alloc_bank           output   880 through:mdl_msg_bank/36,flop/-
+  ofg_msg  msg_fsb_alloc_epoch          output   680 through:mdl_msg_epoch/34,flop/-
+  ofg_msg  msg_fsb_alloc_flags          output   520 through:mdl_msg_bank/360,mdl_msg_bank_valid/283,flop/301
   ofg_msg  msg_fsb_alloc_frame          output  2360 flop/119
   ofg_msg  msg_fsb_alloc_seq            output  2320 flop/136
   ofg_msg  msg_fsb_alloc_stamp          output  2360 flop/121
-  ofg_msg  msg_fsb_alloc_valid          output  1680 flop/696
+  ofg_msg  msg_fsb_alloc_valid          output  1680 flop/699
   ofg_msg  msg_fsb_ann_ctx              output  2320 flop/122
-  ofg_msg  msg_fsb_ann_feat             output  1880 flop/533
-  ofg_msg  msg_fsb_ann_mask             output   320 through:rx_msg_bytes/441,rx_msg_kind/383,rx_msg_valid/401,flop/1241
-  ofg_msg  msg_fsb_ann_valid            output   240 through:ist_msg_ready/153,rx_msg_bytes/518,rx_msg_kind/461,rx_msg_valid/479,flop/1319
+  ofg_msg  msg_fsb_ann_feat             output  1840 flop/550
+  ofg_msg  msg_fsb_ann_lane             output  1080 flop/1225
+  ofg_msg  msg_fsb_ann_now              output  1080 flop/1206
+  ofg_msg  msg_fsb_ann_open             output  1040 through:ist_msg_ready/156,flop/316
+  ofg_msg  msg_fsb_ann_rx               output   560 through:rx_msg_kind/206,rx_msg_valid/221,flop/294
+  ofg_msg  msg_fsb_ann_wait             output  1080 flop/1223
   ofg_msg  msg_fsb_end_count            output  2360 flop/118
   ofg_msg  msg_fsb_end_ctx              output  2360 flop/118
   ofg_msg  msg_fsb_end_flags            output  2360 flop/118
   ofg_msg  msg_fsb_end_valid            output  2280 flop/165
   ofg_msg  msg_fsb_eof_frame            output  2360 flop/119
   ofg_msg  msg_fsb_eof_ok               output  2360 flop/119
-  ofg_msg  msg_fsb_eof_valid            output  2160 flop/280
+  ofg_msg  msg_fsb_eof_valid            output  2200 flop/246
   ofg_msg  msg_fsb_land_ctx             output  2360 flop/119
   ofg_msg  msg_fsb_land_mask            output  2360 flop/118
   ofg_msg  msg_fsb_land_valid           output  2320 flop/156
-  ofg_msg  msg_fsb_land_value           output  1280 flop/1045
+  ofg_msg  msg_fsb_land_value           output  1160 flop/1154
   ofg_msg  msg_ist_end_abort            output  2360 flop/119
   ofg_msg  msg_ist_end_ctx              output  2360 flop/119
   ofg_msg  msg_ist_end_valid            output  2280 flop/167
@@ -78,7 +81,7 @@ set ofg_port_budgets {
   ofg_msg  msg_ist_price_valid          output  2280 flop/166
   ofg_msg  msg_ist_size                 output  2360 flop/119
   ofg_msg  msg_ist_size_ctx             output  2320 flop/153
-  ofg_msg  msg_ist_size_valid           output  2280 flop/166
+  ofg_msg  msg_ist_size_valid           output  2280 flop/168
   ofg_msg  msg_ist_start_bank           output  2360 flop/119
   ofg_msg  msg_ist_start_ctx            output  2360 flop/119
   ofg_msg  msg_ist_start_dfeat          output  2360 flop/119
@@ -88,11 +91,11 @@ set ofg_port_budgets {
   ofg_msg  msg_ist_start_has_price      output  2360 flop/119
   ofg_msg  msg_ist_start_has_size       output  2360 flop/119
   ofg_msg  msg_ist_start_time           output  2360 flop/119
-  ofg_msg  msg_ist_start_valid          output  2280 flop/179
+  ofg_msg  msg_ist_start_valid          output  2280 flop/180
   ofg_msg  msg_mdl_seq                  output  2320 flop/136
-  ofg_msg  msg_mdl_start                output  1280 through:fsb_msg_alloc_ready/158,flop/729
+  ofg_msg  msg_mdl_start                output  1240 through:fsb_msg_alloc_ready/188,flop/913
   ofg_msg  msg_pw_ready                 output  2200 flop/234
-  ofg_msg  msg_rx_ready                 output  2240 flop/192
+  ofg_msg  msg_rx_ready                 output  2240 flop/191
   ofg_msg  rst_n                        input   1280 reset
   ofg_msg  rx_msg_bytes                 input   1640 -
   ofg_msg  rx_msg_data                  input   1160 -
@@ -104,7 +107,7 @@ set ofg_port_budgets {
   ofg_ist  csr_cmd_desc                 input    560 -
   ofg_ist  csr_ist_cmd_valid            input    600 -
   ofg_ist  csr_ist_sts_ready            input   1280 -
-  ofg_ist  fsb_ist_ann_ready            input   1080 -
+  ofg_ist  fsb_ist_ann_ready            input   1120 -
   ofg_ist  ist_csr_cmd_ready            output  2120 flop/325
   ofg_ist  ist_csr_sts_valid            output  2280 flop/175
   ofg_ist  ist_csr_sts_word             output  2280 flop/175
@@ -156,7 +159,7 @@ set ofg_port_budgets {
   ofg_ist  msg_ist_start_time           input    520 -
   ofg_ist  msg_ist_start_valid          input    600 -
   ofg_ist  rst_n                        input   1280 reset
-  ofg_fsb  acc_fsb_busy                 input   2480 -
+  ofg_fsb  acc_fsb_busy                 input   2160 -
   ofg_fsb  acc_fsb_dec_ctx              input    600 -
   ofg_fsb  acc_fsb_dec_decision         input    600 -
   ofg_fsb  acc_fsb_dec_early            input    600 -
@@ -167,8 +170,8 @@ set ofg_port_budgets {
   ofg_fsb  acc_fsb_score_valid          input    560 -
   ofg_fsb  cmp_fsb_busy                 input   1080 -
   ofg_fsb  cmp_fsb_ready                input    560 -
-  ofg_fsb  fsb_acc_abort_ctx            output  2240 flop/210
-  ofg_fsb  fsb_acc_abort_valid          output  2280 flop/184
+  ofg_fsb  fsb_acc_abort_ctx            output  2240 flop/208
+  ofg_fsb  fsb_acc_abort_valid          output  2280 flop/180
   ofg_fsb  fsb_cmp_push_bank            output  2320 flop/156
   ofg_fsb  fsb_cmp_push_ctx             output  2320 flop/156
   ofg_fsb  fsb_cmp_push_len             output  2160 flop/277
@@ -179,7 +182,7 @@ set ofg_port_budgets {
   ofg_fsb  fsb_ctx_alloc_ctx            output  2320 flop/156
   ofg_fsb  fsb_ctx_alloc_live           output  2320 flop/156
   ofg_fsb  fsb_ctx_alloc_valid          output  2320 flop/156
-  ofg_fsb  fsb_ist_ann_ready            output  1800 through:cmp_fsb_ready/112,flop/239
+  ofg_fsb  fsb_ist_ann_ready            output  1760 through:cmp_fsb_ready/139,flop/278
   ofg_fsb  fsb_log_cycle                output  2360 flop/119
   ofg_fsb  fsb_log_decision             output  2360 flop/119
   ofg_fsb  fsb_log_epoch                output  2360 flop/119
@@ -188,34 +191,34 @@ set ofg_port_budgets {
   ofg_fsb  fsb_log_seq                  output  2360 flop/119
   ofg_fsb  fsb_log_slot                 output  2360 flop/119
   ofg_fsb  fsb_log_valid                output  2320 flop/156
-  ofg_fsb  fsb_mdl_cny_alloc_ctx        output  2160 flop/264
-  ofg_fsb  fsb_mdl_cny_alloc_ready      output  1120 through:msg_fsb_alloc_valid/127,flop/601
-  ofg_fsb  fsb_mdl_cny_ann_ready        output  -320 through:cmp_fsb_ready/102,msg_fsb_ann_valid/124,flop/230
+  ofg_fsb  fsb_mdl_cny_alloc_ctx        output  2120 flop/300
+  ofg_fsb  fsb_mdl_cny_alloc_ready      output  1160 through:msg_fsb_alloc_valid/96,flop/655
+  ofg_fsb  fsb_mdl_cny_ann_taken        output  2280 flop/160
   ofg_fsb  fsb_mdl_cny_done_abort       output  2320 flop/156
   ofg_fsb  fsb_mdl_cny_done_score       output  2360 flop/119
   ofg_fsb  fsb_mdl_cny_done_valid       output  2320 flop/156
   ofg_fsb  fsb_mdl_release_bank         output  2320 flop/156
   ofg_fsb  fsb_mdl_release_valid        output  2320 flop/156
-  ofg_fsb  fsb_msg_alloc_ctx            output  2160 flop/264
-  ofg_fsb  fsb_msg_alloc_ready          output  1880 flop/512
-  ofg_fsb  fsb_msg_ann_ready            output  1800 through:cmp_fsb_ready/112,flop/239
-  ofg_fsb  fsb_msg_eof_ready            output  2200 flop/245
-  ofg_fsb  fsb_pw_ready                 output  2200 flop/260
-  ofg_fsb  fsb_trg_decision             output  1200 through:acc_fsb_dec_ctx/584,acc_fsb_dec_decision/400,acc_fsb_dec_valid/383,flop/860
-  ofg_fsb  fsb_trg_early                output  1280 through:acc_fsb_dec_ctx/523,acc_fsb_dec_decision/335,acc_fsb_dec_early/117,acc_fsb_dec_valid/312,flop/877
-  ofg_fsb  fsb_trg_enable               output  1280 through:acc_fsb_dec_ctx/534,acc_fsb_dec_decision/347,acc_fsb_dec_valid/323,flop/887
-  ofg_fsb  fsb_trg_epoch                output  1160 through:acc_fsb_dec_ctx/610,acc_fsb_dec_decision/422,acc_fsb_dec_valid/401,flop/860
-  ofg_fsb  fsb_trg_flags                output  1200 through:acc_fsb_dec_ctx/607,acc_fsb_dec_decision/419,acc_fsb_dec_early/117,acc_fsb_dec_valid/396,flop/877
-  ofg_fsb  fsb_trg_frame                output  1120 through:acc_fsb_dec_ctx/675,acc_fsb_dec_decision/488,acc_fsb_dec_valid/464,flop/874
-  ofg_fsb  fsb_trg_kind                 output  1400 through:acc_fsb_dec_ctx/433,acc_fsb_dec_decision/248,acc_fsb_dec_valid/230,flop/484
-  ofg_fsb  fsb_trg_mapped               output  1280 through:acc_fsb_dec_ctx/534,acc_fsb_dec_decision/347,acc_fsb_dec_valid/323,flop/873
-  ofg_fsb  fsb_trg_ok                   output  1240 through:acc_fsb_dec_ctx/569,acc_fsb_dec_decision/382,acc_fsb_dec_valid/359,flop/602
-  ofg_fsb  fsb_trg_rgroup               output  1320 through:acc_fsb_dec_ctx/496,acc_fsb_dec_decision/309,acc_fsb_dec_valid/286,flop/829
-  ofg_fsb  fsb_trg_score                output  1200 through:acc_fsb_dec_ctx/584,acc_fsb_dec_decision/400,acc_fsb_dec_score/116,acc_fsb_dec_valid/383,flop/863
-  ofg_fsb  fsb_trg_seq                  output  1160 through:acc_fsb_dec_ctx/610,acc_fsb_dec_decision/422,acc_fsb_dec_valid/400,flop/861
-  ofg_fsb  fsb_trg_slot                 output  1320 through:acc_fsb_dec_ctx/496,acc_fsb_dec_decision/309,acc_fsb_dec_valid/286,flop/829
-  ofg_fsb  fsb_trg_stamp                output  1160 through:acc_fsb_dec_ctx/613,acc_fsb_dec_decision/426,acc_fsb_dec_valid/402,flop/860
-  ofg_fsb  fsb_trg_valid                output  1320 through:acc_fsb_dec_ctx/482,acc_fsb_dec_decision/295,acc_fsb_dec_valid/275,flop/529
+  ofg_fsb  fsb_msg_alloc_ctx            output  2120 flop/300
+  ofg_fsb  fsb_msg_alloc_ready          output  1840 flop/555
+  ofg_fsb  fsb_msg_ann_ready            output  1760 through:cmp_fsb_ready/139,flop/278
+  ofg_fsb  fsb_msg_eof_ready            output  2200 flop/236
+  ofg_fsb  fsb_pw_ready                 output  2160 flop/268
+  ofg_fsb  fsb_trg_decision             output  1240 through:acc_fsb_dec_ctx/564,acc_fsb_dec_decision/365,acc_fsb_dec_valid/349,flop/872
+  ofg_fsb  fsb_trg_early                output  1200 through:acc_fsb_dec_ctx/590,acc_fsb_dec_decision/390,acc_fsb_dec_early/119,acc_fsb_dec_valid/374,flop/898
+  ofg_fsb  fsb_trg_enable               output  1280 through:acc_fsb_dec_ctx/512,acc_fsb_dec_decision/327,acc_fsb_dec_valid/306,flop/890
+  ofg_fsb  fsb_trg_epoch                output  1200 through:acc_fsb_dec_ctx/601,acc_fsb_dec_decision/401,acc_fsb_dec_valid/385,flop/885
+  ofg_fsb  fsb_trg_flags                output  1200 through:acc_fsb_dec_ctx/601,acc_fsb_dec_decision/401,acc_fsb_dec_early/119,acc_fsb_dec_valid/385,flop/898
+  ofg_fsb  fsb_trg_frame                output  1240 through:acc_fsb_dec_ctx/552,acc_fsb_dec_decision/367,acc_fsb_dec_valid/346,flop/892
+  ofg_fsb  fsb_trg_kind                 output  1400 through:acc_fsb_dec_ctx/415,acc_fsb_dec_decision/229,acc_fsb_dec_valid/208,flop/562
+  ofg_fsb  fsb_trg_mapped               output  1280 through:acc_fsb_dec_ctx/512,acc_fsb_dec_decision/327,acc_fsb_dec_valid/306,flop/850
+  ofg_fsb  fsb_trg_ok                   output  1360 through:acc_fsb_dec_ctx/456,acc_fsb_dec_decision/272,acc_fsb_dec_valid/251,flop/579
+  ofg_fsb  fsb_trg_rgroup               output  1280 through:acc_fsb_dec_ctx/508,acc_fsb_dec_decision/324,acc_fsb_dec_valid/303,flop/850
+  ofg_fsb  fsb_trg_score                output  1200 through:acc_fsb_dec_ctx/586,acc_fsb_dec_decision/386,acc_fsb_dec_score/108,acc_fsb_dec_valid/370,flop/859
+  ofg_fsb  fsb_trg_seq                  output  1200 through:acc_fsb_dec_ctx/601,acc_fsb_dec_decision/401,acc_fsb_dec_valid/385,flop/877
+  ofg_fsb  fsb_trg_slot                 output  1280 through:acc_fsb_dec_ctx/521,acc_fsb_dec_decision/288,acc_fsb_dec_valid/269,flop/872
+  ofg_fsb  fsb_trg_stamp                output  1200 through:acc_fsb_dec_ctx/601,acc_fsb_dec_decision/401,acc_fsb_dec_valid/385,flop/885
+  ofg_fsb  fsb_trg_valid                output  1320 through:acc_fsb_dec_ctx/500,acc_fsb_dec_decision/304,acc_fsb_dec_valid/284,flop/535
   ofg_fsb  ist_fsb_ann_ctx              input    920 -
   ofg_fsb  ist_fsb_ann_feat             input   1000 -
   ofg_fsb  ist_fsb_ann_mask             input    960 -
@@ -236,15 +239,15 @@ set ofg_port_budgets {
   ofg_fsb  mdl_fsb_cny_alloc_bank       input    600 -
   ofg_fsb  mdl_fsb_cny_alloc_epoch      input    720 -
   ofg_fsb  mdl_fsb_cny_alloc_seq        input    640 -
-  ofg_fsb  mdl_fsb_cny_alloc_valid      input   1200 -
+  ofg_fsb  mdl_fsb_cny_alloc_valid      input   1320 -
   ofg_fsb  mdl_fsb_cny_ann_ctx          input    680 -
-  ofg_fsb  mdl_fsb_cny_ann_feat         input   1320 -
+  ofg_fsb  mdl_fsb_cny_ann_feat         input   1720 -
   ofg_fsb  mdl_fsb_cny_ann_mask         input    320 -
-  ofg_fsb  mdl_fsb_cny_ann_valid        input   1160 -
-  ofg_fsb  mdl_fsb_cny_end_count        input   1320 -
+  ofg_fsb  mdl_fsb_cny_ann_valid        input   1440 -
+  ofg_fsb  mdl_fsb_cny_end_count        input   1720 -
   ofg_fsb  mdl_fsb_cny_end_ctx          input    680 -
-  ofg_fsb  mdl_fsb_cny_end_flags        input    640 -
-  ofg_fsb  mdl_fsb_cny_end_valid        input    640 -
+  ofg_fsb  mdl_fsb_cny_end_flags        input   1400 -
+  ofg_fsb  mdl_fsb_cny_end_valid        input   1360 -
   ofg_fsb  mdl_fsb_cny_land_ctx         input    560 -
   ofg_fsb  mdl_fsb_cny_land_mask        input    320 -
   ofg_fsb  mdl_fsb_cny_land_valid       input    600 -
@@ -254,29 +257,33 @@ set ofg_port_budgets {
   ofg_fsb  mdl_pw_data                  input    520 -
   ofg_fsb  mdl_pw_table                 input    560 -
   ofg_fsb  mdl_pw_valid                 input    600 -
-  ofg_fsb  msg_fsb_alloc_bank           input   2800 -
-  ofg_fsb  msg_fsb_alloc_epoch          input   2840 -
-  ofg_fsb  msg_fsb_alloc_flags          input   3040 -
+  ofg_fsb  msg_fsb_alloc_bank           input   2000 -
+  ofg_fsb  msg_fsb_alloc_epoch          input   2200 -
+  ofg_fsb  msg_fsb_alloc_flags          input   2360 -
   ofg_fsb  msg_fsb_alloc_frame          input    520 -
   ofg_fsb  msg_fsb_alloc_seq            input    560 -
   ofg_fsb  msg_fsb_alloc_stamp          input    520 -
   ofg_fsb  msg_fsb_alloc_valid          input   1200 -
   ofg_fsb  msg_fsb_ann_ctx              input    560 -
-  ofg_fsb  msg_fsb_ann_feat             input   1000 -
-  ofg_fsb  msg_fsb_ann_mask             input   2560 -
-  ofg_fsb  msg_fsb_ann_valid            input   2640 -
+  ofg_fsb  msg_fsb_ann_feat             input   1040 -
+  ofg_fsb  msg_fsb_ann_lane             input   1800 -
+  ofg_fsb  msg_fsb_ann_now              input   1800 -
+  ofg_fsb  msg_fsb_ann_open             input   1840 -
+  ofg_fsb  msg_fsb_ann_rx               input   2320 -
+  ofg_fsb  msg_fsb_ann_wait             input   1800 -
   ofg_fsb  msg_fsb_end_count            input    520 -
   ofg_fsb  msg_fsb_end_ctx              input    520 -
   ofg_fsb  msg_fsb_end_flags            input    520 -
   ofg_fsb  msg_fsb_end_valid            input    600 -
   ofg_fsb  msg_fsb_eof_frame            input    520 -
   ofg_fsb  msg_fsb_eof_ok               input    520 -
-  ofg_fsb  msg_fsb_eof_valid            input    720 -
+  ofg_fsb  msg_fsb_eof_valid            input    680 -
   ofg_fsb  msg_fsb_land_ctx             input    520 -
   ofg_fsb  msg_fsb_land_mask            input    520 -
   ofg_fsb  msg_fsb_land_valid           input    560 -
-  ofg_fsb  msg_fsb_land_value           input   1600 -
+  ofg_fsb  msg_fsb_land_value           input   1720 -
   ofg_fsb  rst_n                        input   1280 reset
+  ofg_fsb  rx_msg_bytes                 input   1640 -
   ofg_cmp  cmp_acc_exit_leaf            output  1280 flop/1045
   ofg_cmp  cmp_acc_exit_slot            output  1440 flop/922
   ofg_cmp  cmp_acc_exit_valid           output  1360 flop/959
@@ -302,13 +309,13 @@ set ofg_port_budgets {
   ofg_cmp  mdl_pw_table                 input    560 -
   ofg_cmp  mdl_pw_valid                 input    600 -
   ofg_cmp  rst_n                        input   1280 reset
-  ofg_acc  acc_fsb_busy                 output   400 through:cmp_acc_exit_slot/477,cmp_acc_exit_valid/484,cmp_acc_slot_ctx/374,flop/1494
-  ofg_acc  acc_fsb_dec_ctx              output  2280 flop/174
+  ofg_acc  acc_fsb_busy                 output   720 flop/1516
+  ofg_acc  acc_fsb_dec_ctx              output  2280 flop/159
   ofg_acc  acc_fsb_dec_decision         output  2280 flop/174
-  ofg_acc  acc_fsb_dec_early            output  2280 flop/171
-  ofg_acc  acc_fsb_dec_score            output  2280 flop/172
+  ofg_acc  acc_fsb_dec_early            output  2280 flop/160
+  ofg_acc  acc_fsb_dec_score            output  2280 flop/174
   ofg_acc  acc_fsb_dec_valid            output  2320 flop/156
-  ofg_acc  acc_fsb_score                output  2280 flop/174
+  ofg_acc  acc_fsb_score                output  2280 flop/173
   ofg_acc  acc_fsb_score_ctx            output  2280 flop/174
   ofg_acc  acc_fsb_score_valid          output  2320 flop/156
   ofg_acc  acc_pw_ready                 output  2200 flop/255
@@ -339,20 +346,20 @@ set ofg_port_budgets {
   ofg_trg  csr_trg_cmd_valid            input    600 -
   ofg_trg  csr_trg_halt                 input    600 -
   ofg_trg  csr_trg_sts_ready            input   1240 -
-  ofg_trg  fsb_trg_decision             input   1680 -
-  ofg_trg  fsb_trg_early                input   1600 -
+  ofg_trg  fsb_trg_decision             input   1640 -
+  ofg_trg  fsb_trg_early                input   1680 -
   ofg_trg  fsb_trg_enable               input   1600 -
-  ofg_trg  fsb_trg_epoch                input   1720 -
+  ofg_trg  fsb_trg_epoch                input   1680 -
   ofg_trg  fsb_trg_flags                input   1680 -
-  ofg_trg  fsb_trg_frame                input   1760 -
+  ofg_trg  fsb_trg_frame                input   1640 -
   ofg_trg  fsb_trg_kind                 input   1480 -
   ofg_trg  fsb_trg_mapped               input   1600 -
-  ofg_trg  fsb_trg_ok                   input   1640 -
-  ofg_trg  fsb_trg_rgroup               input   1560 -
+  ofg_trg  fsb_trg_ok                   input   1520 -
+  ofg_trg  fsb_trg_rgroup               input   1600 -
   ofg_trg  fsb_trg_score                input   1680 -
-  ofg_trg  fsb_trg_seq                  input   1720 -
-  ofg_trg  fsb_trg_slot                 input   1560 -
-  ofg_trg  fsb_trg_stamp                input   1720 -
+  ofg_trg  fsb_trg_seq                  input   1680 -
+  ofg_trg  fsb_trg_slot                 input   1600 -
+  ofg_trg  fsb_trg_stamp                input   1680 -
   ofg_trg  fsb_trg_valid                input   1560 -
   ofg_trg  m_axis_tdata                 output  2360 flop/119
   ofg_trg  m_axis_tlast                 output   768 flop/-
@@ -407,15 +414,15 @@ set ofg_port_budgets {
   ofg_mdl  csr_mdl_cmd_valid            input    600 -
   ofg_mdl  csr_mdl_sts_ready            input   1240 -
   ofg_mdl  csr_mdl_urgent               input    560 -
-  ofg_mdl  fsb_mdl_cny_alloc_ctx        input    720 -
-  ofg_mdl  fsb_mdl_cny_alloc_ready      input   1760 -
-  ofg_mdl  fsb_mdl_cny_ann_ready        input   3200 -
+  ofg_mdl  fsb_mdl_cny_alloc_ctx        input    760 -
+  ofg_mdl  fsb_mdl_cny_alloc_ready      input   1720 -
+  ofg_mdl  fsb_mdl_cny_ann_taken        input    600 -
   ofg_mdl  fsb_mdl_cny_done_abort       input    560 -
   ofg_mdl  fsb_mdl_cny_done_score       input    520 -
   ofg_mdl  fsb_mdl_cny_done_valid       input    560 -
   ofg_mdl  fsb_mdl_release_bank         input    560 -
   ofg_mdl  fsb_mdl_release_valid        input    560 -
-  ofg_mdl  fsb_pw_ready                 input    680 -
+  ofg_mdl  fsb_pw_ready                 input    720 -
   ofg_mdl  ist_pw_ready                 input    720 -
   ofg_mdl  m_axi_araddr                 output   768 flop/172
   ofg_mdl  m_axi_arburst                output   768 flop/-
@@ -426,55 +433,55 @@ set ofg_port_budgets {
   ofg_mdl  m_axi_arprot                 output   768 flop/-
   ofg_mdl  m_axi_arready                input    768 -
   ofg_mdl  m_axi_arsize                 output   768 flop/-
-  ofg_mdl  m_axi_arvalid                output   768 flop/187
+  ofg_mdl  m_axi_arvalid                output   768 flop/184
   ofg_mdl  m_axi_rdata                  input    768 -
   ofg_mdl  m_axi_rid                    input    768 -
   ofg_mdl  m_axi_rlast                  input    768 -
-  ofg_mdl  m_axi_rready                 output   768 flop/332
+  ofg_mdl  m_axi_rready                 output   768 flop/327
   ofg_mdl  m_axi_rresp                  input    768 -
   ofg_mdl  m_axi_rvalid                 input    768 -
   ofg_mdl  mdl_cfg_buy                  output  2280 flop/160
   ofg_mdl  mdl_cfg_early                output  2280 flop/160
   ofg_mdl  mdl_cfg_ewma_k               output  2280 flop/160
-  ofg_mdl  mdl_cfg_lsum                 output  2280 flop/174
+  ofg_mdl  mdl_cfg_lsum                 output  2280 flop/160
   ofg_mdl  mdl_cfg_sell                 output  2280 flop/160
   ofg_mdl  mdl_cfg_shape                output  2280 flop/160
-  ofg_mdl  mdl_cfg_usum                 output  2280 flop/160
-  ofg_mdl  mdl_csr_banks                output  2000 flop/408
+  ofg_mdl  mdl_cfg_usum                 output  2280 flop/174
+  ofg_mdl  mdl_csr_banks                output  2040 flop/392
   ofg_mdl  mdl_csr_cmd_ready            output  2160 flop/269
   ofg_mdl  mdl_csr_cny_checked          output  2240 flop/209
   ofg_mdl  mdl_csr_cny_expected         output  1720 flop/670
   ofg_mdl  mdl_csr_cny_index            output  2280 flop/163
   ofg_mdl  mdl_csr_cny_score            output  1720 flop/670
-  ofg_mdl  mdl_csr_engine               output  2160 flop/276
-  ofg_mdl  mdl_csr_sts_valid            output  2240 flop/222
+  ofg_mdl  mdl_csr_engine               output  2160 flop/275
+  ofg_mdl  mdl_csr_sts_valid            output  2240 flop/224
   ofg_mdl  mdl_csr_sts_word             output  2080 flop/343
   ofg_mdl  mdl_fsb_cny_alloc_bank       output  2280 flop/184
-  ofg_mdl  mdl_fsb_cny_alloc_epoch      output  2160 flop/276
-  ofg_mdl  mdl_fsb_cny_alloc_seq        output  2240 flop/213
-  ofg_mdl  mdl_fsb_cny_alloc_valid      output  1680 through:csr_mdl_urgent/222,flop/409
-  ofg_mdl  mdl_fsb_cny_ann_ctx          output  2200 flop/240
-  ofg_mdl  mdl_fsb_cny_ann_feat         output  1560 flop/810
+  ofg_mdl  mdl_fsb_cny_alloc_epoch      output  2160 flop/275
+  ofg_mdl  mdl_fsb_cny_alloc_seq        output  2240 flop/212
+  ofg_mdl  mdl_fsb_cny_alloc_valid      output  1560 through:csr_mdl_urgent/244,fsb_mdl_cny_ann_taken/288,flop/405
+  ofg_mdl  mdl_fsb_cny_ann_ctx          output  2200 flop/226
+  ofg_mdl  mdl_fsb_cny_ann_feat         output  1160 through:fsb_mdl_cny_ann_taken/627,flop/674
   ofg_mdl  mdl_fsb_cny_ann_mask         output  2560 flop/-
-  ofg_mdl  mdl_fsb_cny_ann_valid        output  1720 through:csr_mdl_urgent/159,flop/277
-  ofg_mdl  mdl_fsb_cny_end_count        output  1560 flop/810
-  ofg_mdl  mdl_fsb_cny_end_ctx          output  2200 flop/240
-  ofg_mdl  mdl_fsb_cny_end_flags        output  2240 flop/201
-  ofg_mdl  mdl_fsb_cny_end_valid        output  2240 flop/222
+  ofg_mdl  mdl_fsb_cny_ann_valid        output  1440 through:csr_mdl_urgent/188,fsb_mdl_cny_ann_taken/376,flop/435
+  ofg_mdl  mdl_fsb_cny_end_count        output  1160 through:fsb_mdl_cny_ann_taken/627,flop/674
+  ofg_mdl  mdl_fsb_cny_end_ctx          output  2200 flop/226
+  ofg_mdl  mdl_fsb_cny_end_flags        output  1480 through:fsb_mdl_cny_ann_taken/335,flop/383
+  ofg_mdl  mdl_fsb_cny_end_valid        output  1520 through:fsb_mdl_cny_ann_taken/305,flop/363
   ofg_mdl  mdl_fsb_cny_land_ctx         output  2320 flop/156
   ofg_mdl  mdl_fsb_cny_land_mask        output  2560 flop/-
-  ofg_mdl  mdl_fsb_cny_land_valid       output  2280 flop/173
+  ofg_mdl  mdl_fsb_cny_land_valid       output  2280 flop/169
   ofg_mdl  mdl_fsb_cny_land_value       output  2360 flop/119
-  ofg_mdl  mdl_msg_bank                 output   520 through:msg_mdl_seq/653,msg_mdl_start/330,flop/759
-  ofg_mdl  mdl_msg_bank_valid           output   560 through:msg_mdl_seq/565,msg_mdl_start/267,flop/670
-  ofg_mdl  mdl_msg_epoch                output   480 through:msg_mdl_seq/667,msg_mdl_start/349,flop/773
+  ofg_mdl  mdl_msg_bank                 output  1320 through:msg_mdl_seq/526,flop/631
+  ofg_mdl  mdl_msg_bank_valid           output  1360 through:msg_mdl_seq/487,flop/592
+  ofg_mdl  mdl_msg_epoch                output  1120 through:msg_mdl_seq/712,flop/818
   ofg_mdl  mdl_pw_addr                  output  2360 flop/119
-  ofg_mdl  mdl_pw_bank                  output  2200 flop/247
+  ofg_mdl  mdl_pw_bank                  output  2200 flop/230
   ofg_mdl  mdl_pw_data                  output  2360 flop/119
   ofg_mdl  mdl_pw_table                 output  2320 flop/122
   ofg_mdl  mdl_pw_valid                 output  2280 flop/176
   ofg_mdl  msg_mdl_seq                  input    560 -
-  ofg_mdl  msg_mdl_start                input   1600 -
+  ofg_mdl  msg_mdl_start                input   1640 -
   ofg_mdl  msg_pw_ready                 input    680 -
   ofg_mdl  rst_n                        input   1280 reset
   ofg_mdl  rx_busy                      input    800 -
@@ -518,7 +525,7 @@ set ofg_port_budgets {
   ofg_csr  m_axis_tkind                 input    520 -
   ofg_csr  m_axis_tready                input    768 -
   ofg_csr  m_axis_tvalid                input    640 -
-  ofg_csr  mdl_csr_banks                input    880 -
+  ofg_csr  mdl_csr_banks                input    840 -
   ofg_csr  mdl_csr_cmd_ready            input    720 -
   ofg_csr  mdl_csr_cny_checked          input    640 -
   ofg_csr  mdl_csr_cny_expected         input   1160 -
