@@ -289,6 +289,42 @@ the quantizer offset is subtracted in cycle 2, and shift and saturation in
 cycle 3 are the landing. Eight quantizer copies give eight reads per cycle.
 Each beat is announced to fsb two cycles ahead.
 
+The byte count of the word that rx hands over in the announce cycle settles
+too late to pass through msg, so the announce leaves msg in parts and fsb
+completes it with ``rx_msg_bytes`` taken straight from rx. The parts are
+given in the table below, where slot s is entry s of the walk's window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Content
+   * - ``msg_fsb_ann_open``
+     - 1
+     - The walk can announce a beat of the current message
+   * - ``msg_fsb_ann_now``
+     - 8
+     - Bit s set for a landing slot s when slots 0 to s are all ready
+       without the count of the word arriving from rx
+   * - ``msg_fsb_ann_wait``
+     - 8
+     - Bit s set for a landing slot s when each of slots 0 to s is ready
+       without that count or has its last byte in the arriving word
+   * - ``msg_fsb_ann_lane``
+     - 24
+     - Bits 3s+2:3s, the highest lane among the last bytes of slots 0 to s
+       that are not ready without that count
+   * - ``msg_fsb_ann_rx``
+     - 1
+     - msg takes an rx data item in this cycle
+
+Slot s is in the rebuilt mask when it is in ``msg_fsb_ann_now``, or when
+``msg_fsb_ann_rx`` is high, it is in ``msg_fsb_ann_wait`` and its lane is
+below ``rx_msg_bytes``. The announce is valid when ``msg_fsb_ann_open`` is
+high and the mask is not empty. The rebuilt valid and mask must equal the
+walk's own announce in every cycle.
+
 The ring keeps every word from the oldest byte still needed: the first byte
 of the walk's next field, or else the body start of the oldest message not yet
 walked, but never a word the framer has not read. A type offset of at most 15
@@ -423,10 +459,11 @@ the request queue empty ends within 40 cycles of E.
 --------------------------------
 
 fsb has two landing ports. Port 0 takes a msg beat of up to eight features, or
-a canary beat from mdl in a cycle in which msg announces nothing. Port 1 takes
-the derived beat of up to six features from ist. Both ports accept an announce
-only while ``cmp_fsb_ready`` is high, which guarantees every group queue room
-for the pushes two cycles later, so a landing is never lost.
+a canary beat from mdl in a cycle in which the msg announce rebuilt by fsb
+(section 2.2) is not valid. Port 1 takes the derived beat of up to six features
+from ist. Both ports accept an announce only while ``cmp_fsb_ready`` is high,
+which guarantees every group queue room for the pushes two cycles later, so a
+landing is never lost.
 
 The announce is registered, and in the next cycle its feature ids and the
 context's bank address the directory. The directory gives, per bank, feature
@@ -490,17 +527,19 @@ stream takes one beat per cycle in the priority order of the table.
      - Frame end
      - Every context that owed a beat when the frame end arrived has sent it
 
-The oldest context is released when its end event has arrived and every
-landing it announced has been counted, its map result has arrived (canary
-contexts have none), ``cmp_fsb_busy`` and ``acc_fsb_busy`` are clear for it,
-its decision beat has been sent, any abort has been handed to acc, and its
-score is complete or it was aborted. Because the busy flags are read in the
-cycle after the last landing is counted, cmp must assert ``cmp_fsb_busy`` from
-the cycle after a push. At release fsb writes the retire record for a
-non-canary context, returns the bank to mdl for a context that holds one, or
-reports a canary's score and abort to mdl. The record's score is 0 when the
-message was aborted before its score completed, and its cycle is a free-running
-32-bit counter sampled at the decision.
+The oldest context is released when its end event has arrived and every landing
+it announced has been counted, its map result has arrived (canary contexts have
+none), ``cmp_fsb_busy`` and ``acc_fsb_busy`` are clear for it, its decision
+beat has been sent, any abort has been handed to acc, and its score is complete
+or it was aborted. Because the busy flags are read in the cycle after the last
+landing is counted, cmp must assert ``cmp_fsb_busy`` from the cycle after a
+push. ``acc_fsb_busy`` does not cover the exit cycle (section 2.6), so cmp must
+also hold ``cmp_fsb_busy`` for the context of every exit in the cycle of that
+exit. At release fsb writes the retire record for a non-canary context, returns
+the bank to mdl for a context that holds one, or reports a canary's score and
+abort to mdl. The record's score is 0 when the message was aborted before its
+score completed, and its cycle is a free-running 32-bit counter sampled at the
+decision.
 
 2.5 Comparator lanes (ofg_cmp)
 ------------------------------
@@ -620,7 +659,8 @@ it from the cycle after a push.
    * - 6
      - The vectors of the context were updated in the cycle before
    * - 7 and later
-     - A resolved tree of the context has not yet left on the exit ports
+     - A resolved tree of the context waits for the exit ports or leaves on
+       them in this cycle
 
 2.6 Leaves and bounds (ofg_acc)
 -------------------------------
@@ -669,8 +709,10 @@ Decisions and scores each leave through one output register, one per cycle.
 Waiting decisions go first, then slot 0, then slot 1, and a decision that is
 not sent waits in its context. An abort closes the context and drops its
 waiting decision, and a decision taken in the abort cycle is dropped too,
-because it would leave after that cycle. ``acc_fsb_busy`` covers the exit
-cycle, the read cycle and everything waiting.
+because it would leave after that cycle. ``acc_fsb_busy`` is formed from
+registers only. It covers the leaf read cycle after an exit and every waiting
+decision and score, but not the exit cycle itself, in which fsb relies on
+``cmp_fsb_busy`` (section 2.4).
 
 2.7 Triggers (ofg_trg)
 ----------------------
@@ -738,17 +780,25 @@ whenever no trigger takes the output stage.
 -------------------------
 
 The AXI4 read engine issues bursts of up to 16 beats that never cross 4 KB,
-keeps up to 16 bursts in flight on one ID, so beats return in order, and
-stops issuing at the first error response. It serves the loader and the
-canary, and the command that runs owns it. The loader counts beats, sends each
-table beat to its unit on the profile write bus, and checks every section as
-it streams. The CRC-32 of each 128-bit beat is a balanced XOR tree per output
-bit. The bank state, holder counts and armed switch follow the rules checked
-by the Murphi models. The switch is decided in the message start cycle from
-the starting sequence, so the answer to msg already carries the new bank and
-epoch. A command from csr is taken into a one-entry register, so the ready to
-csr is a register, and it runs from there in the first cycle with no message
-start, no load or canary running and room for its status.
+keeps up to 16 bursts in flight on one ID, so beats return in order, and stops
+issuing at the first error response. It serves the loader and the canary, and
+the command that runs owns it. The loader counts beats, sends each table beat
+to its unit on the profile write bus, and checks every section as it streams.
+The CRC-32 of each 128-bit beat is a balanced XOR tree per output bit. The bank
+state, holder counts and armed switch follow the rules checked by the Murphi
+models. In every cycle mdl answers msg with the bank, valid flag and epoch that
+a message starting in that cycle would get (``mdl_msg_bank``,
+``mdl_msg_bank_valid``, ``mdl_msg_epoch``). The answer is formed from
+``msg_mdl_seq`` and registers and never from ``msg_mdl_start``, which settles
+late in msg. msg reads the answer only in its start cycle, the cycle of its
+allocation handshake with fsb. It classifies the message with it and passes the
+bank and epoch straight on as ``msg_fsb_alloc_bank`` and
+``msg_fsb_alloc_epoch``. An armed switch is decided from the starting sequence,
+so the answer already carries the new bank and epoch, and the engine's own bank
+and epoch change only in a cycle with ``msg_mdl_start``. A command from csr is
+taken into a one-entry register, so the ready to csr is a register, and it runs
+from there in the first cycle with no message start, no load or canary running
+and room for its status.
 
 A beat goes out with its index within its section as the address. The table
 gives the units that take each section.
@@ -840,20 +890,26 @@ j + 64 and j + 96), whatever the features and run lengths. A message lands
 each feature once and each record is one node, so a lane evaluates at most
 four records per message.
 
-The canary engine (``ofg_mdl_canary``) keeps two vector slots of eight
-feature beats in a 16 × 128 one-read one-write array and the expected scores
-in flops. A slot is filled by one nine-beat read and freed when its vector
-ends without abort, so an abandoned vector is rerun from its slot without a
-new read. The injector is a four-state machine (idle, announce, ending,
-drain) driven only by registers, so nothing from fsb or rx reaches its
-requests in the same cycle. ``rx_busy`` is registered into a four-cycle idle
-counter. A vector context is allocated and announced only while the counter
-is full, the announce reads the slot's beat, and the landing leaves a
-register two cycles after the announce. Drain waits for the landings in
-flight and sends the end event with the abort flag and the count of landed
-features. A two-entry record of the vector contexts in allocation order holds
-each vector's index, expected score and abort mark, and the score returned
-by fsb is compared with the head entry.
+The canary engine (``ofg_mdl_canary``) keeps two vector slots of eight feature
+beats in a 16 × 128 one-read one-write array and the expected scores in flops.
+A slot is filled by one nine-beat read and freed when its vector ends without
+abort, so an abandoned vector is rerun from its slot without a new read. The
+injector is a four-state machine (idle, announce, ending, drain) driven only by
+its own registers and the take report of fsb, which is a register too, so no
+logic of msg, fsb or rx reaches its requests in the same cycle. ``rx_busy`` is
+registered into a four-cycle idle counter. A vector context is allocated and
+announced only while the counter is full, and the announce reads the slot's
+beat. fsb gives no ready for the canary announce, because the msg announce
+valid settles too late to reach mdl in the same cycle. It raises
+``fsb_mdl_cny_ann_taken`` exactly in the cycle after it takes a canary
+announce, and an offered beat stays on the announce until it is taken or the
+vector turns to drain. The engine holds its stage and beat without the take and
+adds the report in the cycle it arrives, so in that cycle it already offers the
+next beat or moves to ending. The landing leaves a register two cycles after
+the take. Drain waits for the landings in flight and sends the end event with
+the abort flag and the count of landed features. A two-entry record of the
+vector contexts in allocation order holds each vector's index, expected score
+and abort mark, and the score returned by fsb is compared with the head entry.
 
 The table gives the canary engine's timing from the cycle t in which
 ``rx_busy`` rises.
@@ -991,11 +1047,13 @@ valid/ready unless the table says there is no back-pressure.
        room
    * - msg, mdl
      - Message start
-     - mdl answers bank, valid and epoch in the same cycle
+     - mdl's bank, valid and epoch hold for a start in the current cycle and
+       do not depend on ``msg_mdl_start`` (section 2.8), no back-pressure
    * - msg, fsb
-     - Allocation, announce, land, end, frame end
+     - Allocation, announce in parts, land, end, frame end
      - Up to eight features of one context per beat, values land exactly two
-       cycles after an accepted announce
+       cycles after an accepted announce. fsb rebuilds the announce valid and
+       mask from the parts and ``rx_msg_bytes`` (section 2.2)
    * - ist, fsb
      - Announce, land, map result (``ist_fsb_map_*``), done
      - Every derived feature of a message in one beat, lane i for select i,
@@ -1006,8 +1064,9 @@ valid/ready unless the table says there is no back-pressure.
        before the message ends. No back-pressure on map result or done
    * - mdl, fsb
      - Canary allocation, announce, land, end, result
-     - Shares landing port 0, announce accepted only in a cycle in which msg
-       announces nothing
+     - Shares landing port 0, announce taken only in a cycle in which msg
+       announces nothing. fsb gives no ready and reports the take one cycle
+       later on ``fsb_mdl_cny_ann_taken`` (section 2.8)
    * - fsb, cmp
      - Group queue pushes, one beat per landing port
      - ``cmp_fsb_ready`` high in cycle t admits pushes in cycles t+1 to t+3
@@ -1017,7 +1076,7 @@ valid/ready unless the table says there is no back-pressure.
    * - acc, fsb
      - Decisions, scores, busy flags, abort
      - At most one decision per cycle, none for a context after its abort
-       cycle
+       cycle. ``acc_fsb_busy`` comes from registers only (section 2.6)
    * - fsb, trg
      - Decision stream
      - One beat per cycle, decisions out of message order, frame end after
@@ -1349,9 +1408,11 @@ the proof script ties to the harness's leaf words, which stands for a
 completed load, and replaces the carry-save tree by a plain adder, which
 ``acc_csa`` proves equal at this size. The harness holds only the free bits
 of the leaf values and thresholds and derives the leaf words and starting
-sums from them, which keeps the state small enough for the induction. The
-mdl proof replaces the loader, the canary engine and the read engine by
-models that finish at any time with any result.
+sums from them, which keeps the state small enough for the induction. It
+also releases no context in a cycle with an exit of that context, which is
+what ``cmp_fsb_busy`` gives fsb in the block. The mdl proof replaces the
+loader, the canary engine and the read engine by models that finish at any
+time with any result.
 
 The rx proof runs the FIFO at a depth of four words through the ``DEPTH``
 parameter, which ``ofg_rx`` sets to the 512 words of the include file. The
