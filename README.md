@@ -22,14 +22,18 @@ one 390.625 MHz clock and targets ASAP7.
 ## Release
 
 This is a pre-release with every feature of the requirements built. It becomes
-release 1.0 when every unit has passed `make pnr` or has its miss listed in
-`dv/known_issues.txt` after two attempts. ofg_rx, ofg_ist, ofg_acc, ofg_trg,
-ofg_log and ofg_mdl pass `make pnr` on their current RTL. ofg_csr passed on
-commit 94ad3db and has changed since. The first attempt on ofg_fsb missed, the
-ofg_cmp run was stopped in detailed routing, and ofg_msg has not been laid
-out. The full-design synthesis and model figures were measured before the
-ofg_trg change, and `make gls`, `make swap` and the ofg_trg unit synthesis
-after it.
+release 1.0 when every unit has passed `make pnr` against the port budgets of
+`syn/pnr/port_budgets.tcl`, or has its miss listed in `dv/known_issues.txt`
+after two attempts. The budgets give every net between units one time that its
+driver's layout must meet and its receiver's layout assumes (Implementation
+Notes, section 1), so the earlier layouts, made against 768 ps on every port,
+no longer count. Against the current budgets ofg_rx and ofg_csr pass, and the
+other eight units have not been laid out again. Five nets between units still
+arrive later than their budgets allow (`pnr::port_budget_chains`). The
+latency target is missed at the node limit (`top.test_latency_limit`), and the
+full-design synthesis, `make gls` and `make model` figures predate the RTL
+changes of ofg_rx, ofg_msg, ofg_ist, ofg_fsb, ofg_acc, ofg_mdl and ofg_log
+since commit 89b1bb3.
 
 ## Features
 
@@ -98,8 +102,8 @@ first.
 
 | Target | Requirement | Measured | Commit | Make target |
 | --- | --- | --- | --- | --- |
-| Latency, up to 32 trees | 16 cycles, when no feature drives more than 512 nodes | worst 15 over 80 random messages per shape, worst 16 with four 512-node features back to back (16 trees), missed by messages shorter than 32 bytes sent back to back (design::latency_short_messages) | b440c0e, passed on a185b46 | `make test` (top.test_latency) |
-| Latency, 64 or 128 trees | 20 cycles, when no feature drives more than 512 nodes | worst 18 over 80 random messages per shape, worst 19 with four 512-node features back to back (128 trees), missed by messages shorter than 32 bytes sent back to back (design::latency_short_messages) | b440c0e, passed on a185b46 | `make test` (top.test_latency) |
+| Latency, up to 32 trees | 16 cycles, when no feature drives more than 512 nodes | missed: worst 19 on 16 and 32 trees for isolated messages at the node limit, 20 on 32 trees for 32- to 60-byte messages back to back, and 18 on every message when four derived features of 504 nodes follow a key in the type byte's data item (32 trees); messages shorter than 32 bytes back to back miss further (design::latency_short_messages) | 89b1bb3, still missed on CI_COMMIT | `make test` (top.test_latency_limit, top.test_latency) |
+| Latency, 64 or 128 trees | 20 cycles, when no feature drives more than 512 nodes | missed: worst 21 on 128 trees and 19 on 64 trees for isolated messages at the node limit, 23 on 128 trees and 21 on 64 trees for 32- to 60-byte messages back to back; messages shorter than 32 bytes back to back miss further (design::latency_short_messages) | 89b1bb3, still missed on CI_COMMIT | `make test` (top.test_latency_limit, top.test_latency) |
 | Throughput | full line rate of 32-byte messages in maximum-size datagrams under the largest profile, no drops | 4.55 to 4.56 cycles per message decided against 4.58 arriving, no datagram dropped, all four line-rate profiles | d28eaa2, passed on a185b46 | `make test` (top.test_throughput) |
 | Swap safety | 1,000 commits under full load, no message under mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages, every trigger's epoch and score from the model under its bank, no datagram dropped, in 6 min 37 s | a185b46 | `make swap` (top.test_swap_safety) |
 | Exactness | every score bit-exact against the model | bit-exact for all four shapes, and the model's scores equal those of onnxruntime's tree-ensemble regressor | a185b46 | `make test` (top.test_eval_scores, top.test_smoke, model.test_onnx) |
@@ -121,7 +125,8 @@ earlier runs on the same machine, which `.ci/run` keeps outside HOME.
 ### Synthesis
 
 The table gives the `make synth` figures of every unit on commit b4472b2
-(RTL of 9e4ce64), timed at the slow corner (Implementation Notes, section 1).
+(RTL of 9e4ce64), timed at the slow corner against the earlier budgets of
+768 ps on every port (Implementation Notes, section 1).
 Worst setup is the lower of the paths inside the unit and those entering it,
 and hold is reported only, because layout repairs it. ofg_trg with the halt
 change, synthesized alone on commit c2420e7 by `make synth SYNTH_TOP=ofg_trg`,
@@ -146,20 +151,29 @@ section 1).
 
 The table gives the figures of `make pnr PNR_UNITS=<unit>`, one config and
 one SDC for every unit, at the sizes and with the settings of Implementation
-Notes, sections 2.1 and 2.2. WC is the slow corner and BC the fast corner.
+Notes, sections 2.1 and 2.2. WC is the slow corner and BC the fast corner. A
+unit laid out against an earlier budget table is timed against the current
+one by `PNR_RETIME=1 make pnr`, and the slack columns give those figures. The
+last column names the earlier layout of each unit against 768 ps on every
+port, which no longer counts.
 
-| Unit | Size | Commit | Cells | Unrouted nets | Router DRC | Setup / hold WC | Setup / hold BC | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| ofg_rx | full | 4e2b4e9 | 7,497 | 0 | 0 | +311.0 / +27.8 ps | +695.8 / +22.5 ps | pass |
-| ofg_msg | `LANDINGS 1 TYPES 2` | | | | | | | not laid out |
-| ofg_ist | full | b4472b2 | 60,476 | 0 | 0 | +196.0 / +46.3 ps | +816.5 / +29.5 ps | pass |
-| ofg_fsb | full | 456b5d0 | | | | | | first attempt missed |
-| ofg_cmp | `GROUPS 1 LANES 4` | 9e4ce64 | | | | | | stopped in detailed routing |
-| ofg_acc | full | 97868bf | 22,547 | 0 | 0 | +68.0 / +53.0 ps | +622.5 / +15.8 ps | pass |
-| ofg_trg | full | ea63772 | 34,271 | 0 | 0 | +350.3 / +71.2 ps | +1,076.7 / +19.3 ps | pass |
-| ofg_log | full | 42f2b00 | 6,517 | 0 | 0 | +538.3 / +13.9 ps | +807.9 / +10.4 ps | pass |
-| ofg_mdl | full | 3317cb2 | 48,184 | 0 | 0 | +332.9 / +40.6 ps | +711.7 / +22.8 ps | pass |
-| ofg_csr | full | 94ad3db | 38,651 | 0 | 0 | +573.1 / +22.1 ps | +869.8 / +19.5 ps | passed on 94ad3db, RTL changed since |
+| Unit | Size | Laid out on | Budgets | Cells | Unrouted nets | Router DRC | Setup / hold WC | Setup / hold BC | Result | Earlier layout |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| ofg_rx | full | 1b4b1b1 | b368d2f | 7,759 | 0 | 0 | +11.4 / +20.9 ps | +161.7 / +18.8 ps | pass | 4e2b4e9, RTL changed since |
+| ofg_msg | `LANDINGS 1 TYPES 2` | | | | | | | | not laid out | none |
+| ofg_ist | full | | | | | | | | not laid out again | b4472b2, RTL changed since |
+| ofg_fsb | full | | | | | | | | not laid out again | 456b5d0 missed, RTL changed since |
+| ofg_cmp | `GROUPS 1 LANES 4` | | | | | | | | not laid out again | 9e4ce64 stopped in detailed routing |
+| ofg_acc | full | | | | | | | | not laid out again | 97868bf, RTL changed since |
+| ofg_trg | full | TRG_ROW |
+| ofg_log | full | | | | | | | | not laid out again | 42f2b00, RTL changed since |
+| ofg_mdl | full | | | | | | | | not laid out again | 3317cb2, RTL changed since |
+| ofg_csr | full | b4e15b4 | b368d2f | 39,607 | 0 | 0 | +68.3 / +39.1 ps | +153.0 / +21.1 ps | pass | 94ad3db, RTL changed since |
+
+ofg_csr missed WC setup by 35.0 ps at the output `csr_log_size` against the
+budgets of its own commit, which gave a flop 160 ps to reach a port. Those
+budgets took no port buffer into account, and the table since adds 60 ps to
+every path to an output port.
 
 ### Gate-level simulation
 
