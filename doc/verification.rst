@@ -619,9 +619,10 @@ were written and not yet freed.
 ==========
 
 The figures in the table were measured by ``make coverage`` inside a
-clean-clone run of ``.ci/run`` on commit a185b46, over every suite (430
-tests, all passed) on Verilator 5.052. Every unit meets 90 % of lines and
-branches, and all 52 cover points were hit.
+clean-clone run of ``.ci/run`` on commit 9b2d56a, over every suite (443
+tests, of which the nine latency tests listed as known issues failed) on
+Verilator 5.052. Every unit meets 90 % of lines and branches, and all 52
+cover points were hit.
 
 .. list-table::
    :header-rows: 1
@@ -642,23 +643,23 @@ branches, and all 52 cover points were hit.
      - 100.0 % (301 of 301)
      - 99.3 % (134 of 135)
    * - fsb
-     - 98.7 % (378 of 383)
-     - 98.6 % (141 of 143)
+     - 98.6 % (364 of 369)
+     - 98.6 % (144 of 146)
    * - ist
-     - 99.7 % (600 of 602)
-     - 99.6 % (740 of 743)
+     - 99.7 % (618 of 620)
+     - 99.6 % (766 of 769)
    * - log
-     - 100.0 % (132 of 132)
+     - 100.0 % (138 of 138)
      - 100.0 % (78 of 78)
    * - mdl
-     - 99.9 % (747 of 748)
-     - 99.3 % (303 of 305)
+     - 99.9 % (744 of 745)
+     - 99.7 % (304 of 305)
    * - msg
-     - 98.7 % (770 of 780)
-     - 96.7 % (323 of 334)
+     - 98.7 % (782 of 792)
+     - 96.7 % (326 of 337)
    * - rx
-     - 100.0 % (329 of 329)
-     - 99.8 % (410 of 411)
+     - 100.0 % (330 of 330)
+     - 99.8 % (411 of 412)
    * - trg
      - 97.9 % (137 of 140)
      - 97.7 % (168 of 172)
@@ -678,9 +679,8 @@ these:
 * cmp: a constant function of the resolve stage that runs only at
   elaboration, and a profile write offered twice in a row.
 
-The coverage run took 42 minutes of the CI run, whose wall time of 56 minutes
-included the layout of ofg_trg and a gate-level build on the same 8-core
-machine.
+The coverage run took 29 minutes of the CI run, whose wall time of 41 minutes
+included the layout of ofg_trg on the same 8-core machine.
 
 8. Formal proofs
 ================

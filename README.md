@@ -96,30 +96,31 @@ carries the last byte of the last feature the decision needed to the cycle in
 which the trigger's `tvalid` rises. For an early decision, the features it
 needed are those on the paths of the trees that had exited when the bounds
 fixed it. The latency, throughput and score tests fail when their target is
-missed, so these targets held for the traffic they send in the CI run of
-commit a185b46. The worst figures are those printed on the commit named
-first.
+missed. A failure listed in `dv/known_issues.txt` does not fail the run, and
+the latency rows give such a miss. The other targets held for the traffic
+their tests send in the CI run of commit 9b2d56a. The worst figures are those
+printed on the commit named first.
 
 | Target | Requirement | Measured | Commit | Make target |
 | --- | --- | --- | --- | --- |
 | Latency, up to 32 trees | 16 cycles, when no feature drives more than 512 nodes | missed: worst 19 on 16 and 32 trees for isolated messages at the node limit, 20 on 32 trees for 32- to 60-byte messages back to back, and 18 on every message when four derived features of 504 nodes follow a key in the type byte's data item (32 trees); messages shorter than 32 bytes back to back miss further (design::latency_short_messages) | b368d2f | `make test` (top.test_latency_limit, top.test_latency) |
 | Latency, 64 or 128 trees | 20 cycles, when no feature drives more than 512 nodes | missed: worst 21 on 128 trees and 19 on 64 trees for isolated messages at the node limit, 23 on 128 trees and 21 on 64 trees for 32- to 60-byte messages back to back; messages shorter than 32 bytes back to back miss further (design::latency_short_messages) | b368d2f | `make test` (top.test_latency_limit, top.test_latency) |
-| Throughput | full line rate of 32-byte messages in maximum-size datagrams under the largest profile, no drops | 4.55 to 4.56 cycles per message decided against 4.58 arriving, no datagram dropped, all four line-rate profiles | d28eaa2, passed on a185b46 | `make test` (top.test_throughput) |
+| Throughput | full line rate of 32-byte messages in maximum-size datagrams under the largest profile, no drops | 4.55 to 4.56 cycles per message decided against 4.58 arriving, no datagram dropped, all four line-rate profiles | d28eaa2, passed on 9b2d56a | `make test` (top.test_throughput) |
 | Swap safety | 1,000 commits under full load, no message under mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages, every trigger's epoch and score from the model under its bank, no datagram dropped, in 6 min 37 s | a185b46 | `make swap` (top.test_swap_safety) |
-| Exactness | every score bit-exact against the model | bit-exact for all four shapes, and the model's scores equal those of onnxruntime's tree-ensemble regressor | a185b46 | `make test` (top.test_eval_scores, top.test_smoke, model.test_onnx) |
-| Regulation | at most σ + ρt triggers in any t cycles over the regulator sweep | every setting of the sweep within its bound, with `tready` free and held low about a third of the cycles | a185b46 | `make test` (top.test_regulators) |
-| Coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every unit met over 430 tests, lines 97.9% (trg) to 100%, branches 96.7% (msg) to 100%, 52 of 52 cover points of the Verification Plan, section 6 (Cover points) | a185b46 | `make coverage` |
-| Formal | one epoch per message, early decisions that agree with the full score and at most σ + ρt triggers at two trees of depth 2, and at small sizes ordering, exclusive ownership, nothing lost or duplicated and progress within a bound | 14 passed, thirteen unbounded and the carry-save tree complete at 4 operands, covering order and no loss or duplication in three FIFOs and the command queue, bank and context ownership, and a log record at the FIFO head within two cycles | a185b46 | `make formal` |
-| Mutants | 30 one-line faults, half in control logic, every survivor caught or proved equivalent, at most two waived | 30 rows, 15 in control, all passed, M08 waived, M31 proved equivalent by eqy (not run in CI) and M37 by the proof fsb_mapped | a185b46 | `make mutants` |
-| Lint and elaboration | Verilator -Wall and slang with every waiver given a reason, no unintended latch, loop, undriven or multiply driven net | passed | a185b46 | `make lint`, `make elab` |
+| Exactness | every score bit-exact against the model | bit-exact for all four shapes, and the model's scores equal those of onnxruntime's tree-ensemble regressor | 9b2d56a | `make test` (top.test_eval_scores, top.test_smoke, model.test_onnx) |
+| Regulation | at most σ + ρt triggers in any t cycles over the regulator sweep | every setting of the sweep within its bound, with `tready` free and held low about a third of the cycles | 9b2d56a | `make test` (top.test_regulators) |
+| Coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every unit met over 443 tests, lines 97.9% (trg) to 100%, branches 96.7% (msg) to 100%, 52 of 52 cover points of the Verification Plan, section 6 (Cover points) | 9b2d56a | `make coverage` |
+| Formal | one epoch per message, early decisions that agree with the full score and at most σ + ρt triggers at two trees of depth 2, and at small sizes ordering, exclusive ownership, nothing lost or duplicated and progress within a bound | 14 passed, thirteen unbounded and the carry-save tree complete at 4 operands, covering order and no loss or duplication in three FIFOs and the command queue, bank and context ownership, and a log record at the FIFO head within two cycles | 9b2d56a | `make formal` |
+| Mutants | 30 one-line faults, half in control logic, every survivor caught or proved equivalent, at most two waived | 30 rows, 16 in control and 14 in data because the row drawn in place of a data row whose line was removed came out as control, all passed, none waived, M31 proved equivalent by eqy (not run in CI) and M37 by the proof fsb_mapped | 9b2d56a | `make mutants` |
+| Lint and elaboration | Verilator -Wall and slang with every waiver given a reason, no unintended latch, loop, undriven or multiply driven net | passed | 9b2d56a | `make lint`, `make elab` |
 | Bank protocol models | each model within five minutes, what it leaves out stated | four models pass, the largest 3,470,816 states in 166 s, their checks and omissions in the Interface Specification, section 11.5 (Protocol check) | b4472b2 | `make model` |
-| CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | clean clone with an empty HOME, 540 passed, 0 failed in 56 min, test ended at 2,263 s, so both aims were missed, no run on an idle machine | a185b46 | `make ci` |
-| Synthesis | the full-size design synthesized and timed at 390.625 MHz | no negative setup slack, worst +220.8 ps, per unit in the synthesis table below | b4472b2 | `make synth` |
-| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | six units pass on their current RTL, see the layout table, and the target is missed so far for ofg_msg, ofg_fsb, ofg_cmp and ofg_csr | per unit | `make pnr` |
-| Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | all ten unit reset checks pass (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passes with nine unit netlists and ofg_cmp as RTL, so the target is missed for the full netlist, which has not been simulated (gls::cmp_full_size) | 05b893b | `make gls` |
+| CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | clean clone with an empty HOME, 553 passed, 0 failed (nine failing latency tests listed as known issues) in 41 min, test ended at 1,645 s, so both aims were missed, no run on an idle machine | 9b2d56a | `make ci` |
+| Synthesis | the full-size design synthesized and timed at 390.625 MHz | no negative setup slack, worst +220.8 ps, per unit in the synthesis table below, before the RTL changes since 89b1bb3 and against the earlier port budgets | b4472b2 | `make synth` |
+| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | ofg_rx and ofg_csr pass against the per-net port budgets, see the layout table, and the other eight units have not been laid out against them, so the target is missed so far | per unit | `make pnr` |
+| Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | all ten unit reset checks passed (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passed with nine unit netlists and ofg_cmp as RTL, before the RTL changes since 89b1bb3, which have not been simulated at gate level; the full netlist has not been simulated (gls::cmp_full_size) | 05b893b | `make gls` |
 
-The CI run of commit a185b46 ran on an 8-core machine beside the ofg_trg
-layout and a gate-level build. Its compiler objects came from the cache of
+The CI run of commit 9b2d56a ran on an 8-core machine beside the ofg_trg
+layout and test builds. Its compiler objects came from the cache of
 earlier runs on the same machine, which `.ci/run` keeps outside HOME.
 
 ### Synthesis
