@@ -645,6 +645,9 @@ cover points were hit.
    * - fsb
      - 98.6 % (364 of 369)
      - 98.6 % (144 of 146)
+   * - include
+     - 100.0 % (6 of 6)
+     - 100.0 % (6 of 6)
    * - ist
      - 99.7 % (618 of 620)
      - 99.6 % (766 of 769)
