@@ -31,9 +31,9 @@ no longer count. Against the current budgets ofg_rx and ofg_csr pass, and the
 other eight units have not been laid out again. Five nets between units still
 arrive later than their budgets allow (`pnr::port_budget_chains`). The
 latency target is missed at the node limit (`top.test_latency_limit`), and the
-full-design synthesis, `make gls` and `make model` figures predate the RTL
-changes of ofg_rx, ofg_msg, ofg_ist, ofg_fsb, ofg_acc, ofg_mdl and ofg_log
-since commit 89b1bb3.
+full-design synthesis and `make gls` figures predate the RTL changes of
+ofg_rx, ofg_msg, ofg_ist, ofg_fsb, ofg_acc, ofg_mdl and ofg_log since commit
+89b1bb3.
 
 ## Features
 
