@@ -143,7 +143,7 @@ section 1).
 | ofg_cmp | full | b4472b2 | 2,484,694 | +768.9 ps | +68.4 ps |
 | ofg_acc | full | b4472b2 | 22,058 | +220.8 ps | +78.0 ps |
 | ofg_trg | full | b4472b2 | 33,787 | +827.0 ps | +83.6 ps |
-| ofg_log | full | 85db333 | 85db333 | 6,451 | 0 | 0 | +76.8 / +18.8 ps | +170.6 / +17.6 ps | pass | 42f2b00, RTL changed since |
+| ofg_log | full | b4472b2 | 6,495 | +1,306.8 ps | +47.3 ps |
 | ofg_mdl | full | b4472b2 | 49,035 | +338.6 ps | +42.6 ps |
 | ofg_csr | full | b4472b2 | 39,508 | +1,168.4 ps | +18.9 ps |
 | ofg_top | full | b4472b2 | 2,837,871 | +220.8 ps | +5.3 ps |
@@ -167,7 +167,7 @@ port, which no longer counts.
 | ofg_cmp | `GROUPS 1 LANES 4` | | | | | | | | not laid out again | 9e4ce64 stopped in detailed routing |
 | ofg_acc | full | | | | | | | | not laid out again | 97868bf, RTL changed since |
 | ofg_trg | full | 04c83a6 | 04c83a6 | 34,271 | 0 | 0 | +1.8 / +72.2 ps | +106.1 / +19.8 ps | pass | ea63772 |
-| ofg_log | full | | | | | | | | not laid out again | 42f2b00, RTL changed since |
+| ofg_log | full | 85db333 | 85db333 | 6,451 | 0 | 0 | +76.8 / +18.8 ps | +170.6 / +17.6 ps | pass | 42f2b00, RTL changed since |
 | ofg_mdl | full | | | | | | | | not laid out again | 3317cb2, RTL changed since |
 | ofg_csr | full | b4e15b4 | b368d2f | 39,607 | 0 | 0 | +68.3 / +39.1 ps | +153.0 / +21.1 ps | pass | 94ad3db, RTL changed since |
 
