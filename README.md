@@ -27,8 +27,8 @@ release 1.0 when every unit has passed `make pnr` against the port budgets of
 after two attempts. The budgets give every net between units one time that its
 driver's layout must meet and its receiver's layout assumes (Implementation
 Notes, section 1), so the earlier layouts, made against 768 ps on every port,
-no longer count. Against the current budgets ofg_rx, ofg_trg, ofg_log and
-ofg_csr pass, and the other six units have not been laid out again. Five nets between units still
+no longer count. Against the current budgets ofg_rx, ofg_acc, ofg_trg, ofg_log
+and ofg_csr pass, and the other five units have not been laid out again. Five nets between units still
 arrive later than their budgets allow (`pnr::port_budget_chains`). The
 latency target is missed at the node limit (`top.test_latency_limit`), and the
 full-design synthesis and `make gls` figures predate the RTL changes of
@@ -116,7 +116,7 @@ printed on the commit named first.
 | Bank protocol models | each model within five minutes, what it leaves out stated | four models pass, the largest 3,470,816 states in 166 s, their checks and omissions in the Interface Specification, section 11.5 (Protocol check) | b4472b2 | `make model` |
 | CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | clean clone with an empty HOME, 553 passed, 0 failed (nine failing latency tests listed as known issues) in 41 min, test ended at 1,645 s, so both aims were missed, no run on an idle machine | 9b2d56a | `make ci` |
 | Synthesis | the full-size design synthesized and timed at 390.625 MHz | no negative setup slack, worst +220.8 ps, per unit in the synthesis table below, before the RTL changes since 89b1bb3 and against the earlier port budgets | b4472b2 | `make synth` |
-| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | ofg_rx, ofg_trg, ofg_log and ofg_csr pass against the per-net port budgets, see the layout table, and the other six units have not been laid out against them, so the target is missed so far | per unit | `make pnr` |
+| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | ofg_rx, ofg_acc, ofg_trg, ofg_log and ofg_csr pass against the per-net port budgets, see the layout table, and the other five units have not been laid out against them, so the target is missed so far | per unit | `make pnr` |
 | Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | all ten unit reset checks passed (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passed with nine unit netlists and ofg_cmp as RTL, before the RTL changes since 89b1bb3, which have not been simulated at gate level; the full netlist has not been simulated (gls::cmp_full_size) | 05b893b | `make gls` |
 
 The CI run of commit 9b2d56a ran on an 8-core machine beside the ofg_trg
@@ -165,7 +165,7 @@ port, which no longer counts.
 | ofg_ist | full | | | | | | | | not laid out again | b4472b2, RTL changed since |
 | ofg_fsb | full | | | | | | | | not laid out again | 456b5d0 missed, RTL changed since |
 | ofg_cmp | `GROUPS 1 LANES 4` | | | | | | | | not laid out again | 9e4ce64 stopped in detailed routing |
-| ofg_acc | full | | | | | | | | not laid out again | 97868bf, RTL changed since |
+| ofg_acc | full | 9404cdd | 9404cdd | 21,834 | 0 | 0 | +13.6 / +53.4 ps | +151.7 / +33.6 ps | pass | 97868bf, RTL changed since |
 | ofg_trg | full | 04c83a6 | 04c83a6 | 34,271 | 0 | 0 | +1.8 / +72.2 ps | +106.1 / +19.8 ps | pass | ea63772 |
 | ofg_log | full | 85db333 | 85db333 | 6,451 | 0 | 0 | +76.8 / +18.8 ps | +170.6 / +17.6 ps | pass | 42f2b00, RTL changed since |
 | ofg_mdl | full | | | | | | | | not laid out again | 3317cb2, RTL changed since |
