@@ -384,8 +384,8 @@ the beat queue holds one entry per context and never fills.
 The map result (slot, mapped, group, enable) leaves from the derive stage of
 the key pass, four cycles after ist takes the key, whatever the derived beat
 of the message waits for. A message that looks no key up gets an unmapped
-result in the cycle after its start, and one that ends before its key once
-its end has arrived. Done carries the derived count alone, never comes before
+result two cycles after ist takes its start, and one that ends before its key
+once its end has arrived. Done carries the derived count alone, never comes before
 the map result and does not wait for the message's end. A message that ends
 before its passes are complete is done once none of its passes is left.
 Because the done can come before the message's last fields, a start on a
