@@ -683,7 +683,9 @@ these:
   elaboration, and a profile write offered twice in a row.
 
 The coverage run took 29 minutes of the CI run, whose wall time of 41 minutes
-included the layout of ofg_trg on the same 8-core machine.
+included the layout of ofg_trg and test builds on the same 8-core machine. Its
+compiler objects came from the cache of earlier runs on that machine, which
+``.ci/run`` keeps outside HOME.
 
 8. Formal proofs
 ================
@@ -1161,6 +1163,7 @@ and that done never comes before the map result. The ist checker asserts one
 map result per message, done no earlier than the map result, and the map
 result in the cycle after the derive stage of the key pass, and the fsb
 checker asserts one map result per context.
+
 
 13. Receive checks at their limits
 ==================================

@@ -19,23 +19,17 @@ one 390.625 MHz clock and targets ASAP7.
                  └─ key map edits, regulators, halt, log ring ─► ist, trg, log
 ```
 
-## Release
+## 1. Release
 
-This is a pre-release with every feature of the requirements built. It becomes
-release 1.0 when every unit has passed `make pnr` against the port budgets of
-`syn/pnr/port_budgets.tcl`, or has its miss listed in `dv/known_issues.txt`
-after two attempts. The budgets give every net between units one time that its
-driver's layout must meet and its receiver's layout assumes (Implementation
-Notes, section 1), so the earlier layouts, made against 768 ps on every port,
-no longer count. Against the current budgets ofg_rx, ofg_acc, ofg_trg, ofg_log
-and ofg_csr pass, and the other five units have not been laid out again. Five nets between units still
-arrive later than their budgets allow (`pnr::port_budget_chains`). The
-latency target is missed at the node limit (`top.test_latency_limit`), and the
-full-design synthesis and `make gls` figures predate the RTL changes of
-ofg_rx, ofg_msg, ofg_ist, ofg_fsb, ofg_acc, ofg_mdl and ofg_log since commit
-89b1bb3.
+This is a pre-release with every feature of the requirements built. It
+becomes release 1.0 when every unit has passed `make pnr` against the per-net
+port budgets of `syn/pnr/port_budgets.tcl`, or has its miss listed in
+`dv/known_issues.txt` after two attempts. The layout table gives the units
+that pass so far. Five nets between units still arrive later than their
+budgets allow (`pnr::port_budget_chains`), and the latency target is missed
+at the node limit.
 
-## Features
+## 2. Features
 
 - XGMII receive with start in lane 0 or 4, CRC-32, one 802.1Q tag, IPv4, UDP
   and address checks, and a 4 KB payload FIFO with whole-datagram admission.
@@ -65,14 +59,14 @@ The documents in `doc/` are the Interface Specification, Microarchitecture,
 Verification Plan, Implementation Notes and Design Review Findings. Software
 sees the block through `sw/ofg_regs.h`.
 
-## Running the tests
+## 3. Running the tests
 
 The one test command is `make ci`, which `.ci/run` calls after it installs
-make, gcc, g++ and ccache. It runs lint, elab, test and mutants side by side
-and starts formal and coverage once lint and elab have finished. The Python
-packages of `dv/requirements.txt` are installed into `build/venv` while lint
-and elab run. The run ends with a line `N passed, N failed`. The table gives
-every make target with what it needs.
+make, gcc, g++ and ccache. It runs lint, elab, test and mutants side by side,
+starts formal and coverage once lint and elab have finished, and installs the
+Python packages of `dv/requirements.txt` into `build/venv` meanwhile. The run
+ends with a line `N passed, N failed`. The table gives every make target with
+what it needs.
 
 | Target | Runs | Needs |
 | --- | --- | --- |
@@ -88,18 +82,12 @@ every make target with what it needs.
 | `make pnr` | the OpenROAD flow unit by unit (`PNR_UNITS`, `OFG_PARAMS`, `NUM_CORES`), outside CI | OpenROAD-flow-scripts, and per unit from 5.2 GB and 19 minutes (ofg_rx) to 23.2 GB with swap (ofg_ist) and 202 minutes (ofg_mdl), on the commits of the layout table |
 | `make gls` | unit netlist reset checks and top.test_smoke at gate level, outside CI | the `make synth` tools, Icarus 13, Verilator, and 5.4 GB for the smoke build, 157 minutes in all beside a layout and a CI run (commit 05b893b) |
 
-## Measured results
+## 4. Measured results
 
 The table gives every target of the requirements, measured on Verilator
-5.052 with the bound checkers on. Latency is counted from the XGMII cycle that
-carries the last byte of the last feature the decision needed to the cycle in
-which the trigger's `tvalid` rises. For an early decision, the features it
-needed are those on the paths of the trees that had exited when the bounds
-fixed it. The latency, throughput and score tests fail when their target is
-missed. A failure listed in `dv/known_issues.txt` does not fail the run, and
-the latency rows give such a miss. The other targets held for the traffic
-their tests send in the CI run of commit 9b2d56a. The worst figures are those
-printed on the commit named first.
+5.052 with the bound checkers on. Latency is counted as the Verification
+Plan, section 12.1, describes. Where a row names two commits, the worst
+figures are those printed on the first.
 
 | Target | Requirement | Measured | Commit | Make target |
 | --- | --- | --- | --- | --- |
@@ -115,48 +103,23 @@ printed on the commit named first.
 | Lint and elaboration | Verilator -Wall and slang with every waiver given a reason, no unintended latch, loop, undriven or multiply driven net | passed | 9b2d56a | `make lint`, `make elab` |
 | Bank protocol models | each model within five minutes, what it leaves out stated | four models pass, the largest 3,470,816 states in 166 s, their checks and omissions in the Interface Specification, section 11.5 (Protocol check) | b4472b2 | `make model` |
 | CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | clean clone with an empty HOME, 553 passed, 0 failed (nine failing latency tests listed as known issues) in 41 min, test ended at 1,645 s, so both aims were missed, no run on an idle machine | 9b2d56a | `make ci` |
-| Synthesis | the full-size design synthesized and timed at 390.625 MHz | no negative setup slack, worst +220.8 ps, per unit in the synthesis table below, before the RTL changes since 89b1bb3 and against the earlier port budgets | b4472b2 | `make synth` |
+| Synthesis | the full-size design synthesized and timed at 390.625 MHz | no negative setup slack, worst +220.8 ps, before the RTL changes since 89b1bb3 and against the earlier port budgets | b4472b2 | `make synth` |
 | Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | ofg_rx, ofg_acc, ofg_trg, ofg_log and ofg_csr pass against the per-net port budgets, see the layout table, and the other five units have not been laid out against them, so the target is missed so far | per unit | `make pnr` |
 | Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | all ten unit reset checks passed (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passed with nine unit netlists and ofg_cmp as RTL, before the RTL changes since 89b1bb3, which have not been simulated at gate level; the full netlist has not been simulated (gls::cmp_full_size) | 05b893b | `make gls` |
 
-The CI run of commit 9b2d56a ran on an 8-core machine beside the ofg_trg
-layout and test builds. Its compiler objects came from the cache of
-earlier runs on the same machine, which `.ci/run` keeps outside HOME.
+Synthesis, the layout settings and gate-level simulation are described,
+with the synthesis figures of every unit, in the Implementation Notes,
+sections 1 (Synthesis), 2 (Layout) and 3 (Gate-level simulation).
 
-### Synthesis
+## 5. Layout
 
-The table gives the `make synth` figures of every unit on commit b4472b2
-(RTL of 9e4ce64), timed at the slow corner against the earlier budgets of
-768 ps on every port (Implementation Notes, section 1).
-Worst setup is the lower of the paths inside the unit and those entering it,
-and hold is reported only, because layout repairs it. ofg_trg with the halt
-change, synthesized alone on commit c2420e7 by `make synth SYNTH_TOP=ofg_trg`,
-has 33,692 cells and meets setup with +904.8 ps (Implementation Notes,
-section 1).
-
-| Unit | Size | Commit | Cells | Worst setup | Worst hold |
-| --- | --- | --- | --- | --- | --- |
-| ofg_rx | full | b4472b2 | 7,584 | +527.2 ps | +5.3 ps |
-| ofg_msg | full | b4472b2 | 114,825 | +338.6 ps | +67.2 ps |
-| ofg_ist | full | b4472b2 | 60,532 | +863.9 ps | +67.2 ps |
-| ofg_fsb | full | b4472b2 | 19,348 | +349.9 ps | +67.2 ps |
-| ofg_cmp | full | b4472b2 | 2,484,694 | +768.9 ps | +68.4 ps |
-| ofg_acc | full | b4472b2 | 22,058 | +220.8 ps | +78.0 ps |
-| ofg_trg | full | b4472b2 | 33,787 | +827.0 ps | +83.6 ps |
-| ofg_log | full | b4472b2 | 6,495 | +1,306.8 ps | +47.3 ps |
-| ofg_mdl | full | b4472b2 | 49,035 | +338.6 ps | +42.6 ps |
-| ofg_csr | full | b4472b2 | 39,508 | +1,168.4 ps | +18.9 ps |
-| ofg_top | full | b4472b2 | 2,837,871 | +220.8 ps | +5.3 ps |
-
-### Layout
-
-The table gives the figures of `make pnr PNR_UNITS=<unit>`, one config and
-one SDC for every unit, at the sizes and with the settings of Implementation
-Notes, sections 2.1 and 2.2. WC is the slow corner and BC the fast corner. A
-unit laid out against an earlier budget table is timed against the current
-one by `PNR_RETIME=1 make pnr`, and the slack columns give those figures. The
-last column names the earlier layout of each unit against 768 ps on every
-port, which no longer counts.
+The table gives the figures of `make pnr PNR_UNITS=<unit>`. Every unit is
+laid out alone from one config and one SDC, ofg_msg and ofg_cmp at the
+reduced sizes of the Size column. WC is the slow corner and BC the fast
+corner. A unit laid out against an earlier budget table is timed against the
+current one by `PNR_RETIME=1 make pnr`, and the slack columns give those
+figures. The last column names the earlier layout of each unit against
+768 ps on every port, which no longer counts.
 
 | Unit | Size | Laid out on | Budgets | Cells | Unrouted nets | Router DRC | Setup / hold WC | Setup / hold BC | Result | Earlier layout |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -171,20 +134,8 @@ port, which no longer counts.
 | ofg_mdl | full | | | | | | | | not laid out again | 3317cb2, RTL changed since |
 | ofg_csr | full | b4e15b4 | b368d2f | 39,607 | 0 | 0 | +68.3 / +39.1 ps | +153.0 / +21.1 ps | pass | 94ad3db, RTL changed since |
 
-ofg_csr missed WC setup by 35.0 ps at the output `csr_log_size` against the
-budgets of its own commit, which gave a flop 160 ps to reach a port. Those
-budgets took no port buffer into account, and the table since adds 60 ps to
-every path to an output port.
-
-### Gate-level simulation
-
-`make gls` starts every unit netlist from X in Icarus on the ASAP7 cell
-models, and runs top.test_smoke in Verilator on ofg_top with nine unit
-netlists and ofg_cmp as RTL. The smoke model takes its cell functions from
-the Liberty files, so only the Icarus reset runs check unknown values and the
-clear and preset priority of DFFASRHQNx1 (Implementation Notes, section 3).
-
-## Known issues
+## 6. Known issues
 
 Failing tests, missed targets and open limits are listed with a reason each
-in `dv/known_issues.txt`, and none of them is a data corruption or a hang.
+in `dv/known_issues.txt`, and none of them is a data corruption or a hang. A
+failing test listed there is reported as known and does not fail the run.
