@@ -1164,6 +1164,16 @@ map result per message, done no earlier than the map result, and the map
 result in the cycle after the derive stage of the key pass, and the fsb
 checker asserts one map result per context.
 
+12.4 Messages shorter than 32 bytes
+-----------------------------------
+
+The evaluator takes one message in four cycles (Microarchitecture, section
+4.2). Messages shorter than 32 bytes sent back to back arrive faster than
+that and queue, so they exceed the latency target. ``top.test_latency``
+measures only up to the line rate of 32-byte messages. Ten 23-byte messages
+back to back on 128 trees reached 27 cycles against 20, and 21-byte messages
+on 16 trees of depth 7 reached 126 cycles with payload stalls
+(``design::latency_short_messages``).
 
 13. Receive checks at their limits
 ==================================
