@@ -79,7 +79,7 @@ what it needs.
 | `make swap` | top.test_swap_safety with 1,000 commits (`make test` runs 40), outside CI | as `make test` |
 | `make model` | the four Murphi models of the bank protocol, outside CI | rumur, which `.ci/run` does not install, and a C compiler |
 | `make synth` | full-size synthesis and slow-corner timing (`SYNTH_TOP` for one unit, `OFG_PARAMS` for a reduced size), outside CI | Yosys with the slang frontend, OpenSTA, the ASAP7 platform of OpenROAD-flow-scripts under `FLOW_HOME`, and for the full design 12.7 GB free and 49 minutes (commit b4472b2) |
-| `make pnr` | the OpenROAD flow unit by unit (`PNR_UNITS`, `OFG_PARAMS`, `NUM_CORES`), outside CI | OpenROAD-flow-scripts, and per unit from 5.2 GB and 19 minutes (ofg_rx) to 23.2 GB with swap (ofg_ist) and 202 minutes (ofg_mdl), on the commits of the layout table |
+| `make pnr` | the OpenROAD flow unit by unit (`PNR_UNITS`, `OFG_PARAMS`, `NUM_CORES`), outside CI | OpenROAD-flow-scripts, and per unit from 4.6 GB and 7 minutes (ofg_log) to 23.2 GB with swap (ofg_ist) and 202 minutes (ofg_mdl) |
 | `make gls` | unit netlist reset checks and top.test_smoke at gate level, outside CI | the `make synth` tools, Icarus 13, Verilator, and 5.4 GB for the smoke build, 157 minutes in all beside a layout and a CI run (commit 05b893b) |
 
 ## 4. Measured results
