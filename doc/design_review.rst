@@ -35,7 +35,9 @@ The findings of the architecture review are listed in the table.
      - The frame status is its own event in the context order, and fsb sends
        it to trg after the decision beat of every message of the frame (see
        also 3.1).
-     - ``top.test_errors::test_bad_fcs_after_trigger`` (passes)
+     - ``top.test_errors::test_bad_fcs_after_trigger`` and
+       ``top.test_review_findings::test_bad_fcs_after_last_message_trigger``,
+       whose last-message triggers all leave before the frame end (pass)
    * - 2
      - Triggers and confirm records shared one FIFO. After a frame with 40
        triggers the next trigger waited behind 40 confirms, and queued
@@ -43,7 +45,11 @@ The findings of the architecture review are listed in the table.
      - High
      - One trigger in the output stage with strict priority, tokens taken at
        the stream handshake, a 64-entry outstanding-trigger table.
-     - ``top.test_regulators::test_regulator_sweep`` and ``test_regulator_sweep_throttled`` (pass)
+     - ``top.test_regulators::test_regulator_sweep`` and
+       ``test_regulator_sweep_throttled``, and
+       ``top.test_review_findings::test_latency_behind_many_confirms``, in
+       which triggers decided behind 40 queued confirms leave within 15
+       cycles against 16 (pass)
    * - 3
      - ``eng_halt`` while a trigger was presented with ``tready`` low could
        not withdraw it, and a confirm could follow a trigger that halt had
@@ -51,14 +57,19 @@ The findings of the architecture review are listed in the table.
      - High
      - A trigger has left once ``tvalid`` is asserted. Halt lets the handshake
        complete and cancels it. Halt wins over a frame end in one cycle.
-     - ``top.test_halt::test_halt_with_tready_low`` (passes)
+     - ``top.test_halt::test_halt_with_tready_low`` and
+       ``top.test_review_findings::test_halt_meets_frame_end``, which moves
+       the halt from eight cycles before to two cycles after the confirm
+       (pass)
    * - 4
      - With 15 unread status words an accepted commit had no status slot at
        its switch, and ``eng_halt`` was refused because the queue was full.
      - High
      - A doorbell needs a credit counting queued, running and unread
        commands. ``eng_halt`` and ``eng_resume`` are never refused.
-     - ``top.test_commit::test_credit_exhaustion_then_halt`` (passes)
+     - ``top.test_commit::test_credit_exhaustion_then_halt`` and
+       ``top.test_review_findings::test_commit_switch_with_status_fifo_full``,
+       in which the commit switches with 15 words unread (pass)
    * - 5
      - One feature landed per cycle. Eight one-byte fields in the last word,
        or six derived features behind a late key, missed the latency targets,
