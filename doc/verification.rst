@@ -58,8 +58,14 @@ The ``test_spec_*`` modules of the top suite take their expected behaviour
 from the Interface Specification. Each checks the rules of one part of it
 (receive path, instrument state, evaluation, triggers, registers, counters,
 interrupts and the log, commands and model banks) that the other tests do not
-check, with the values the specification gives at their limits. The top-level
-build makes only the ports of ``ofg_top`` visible to the tests.
+check, with the values the specification gives at their limits.
+``top.test_requirements`` checks the requirements that the other modules reach
+only in part: all 16 message types in one profile, a template of 32 entries
+with 8-byte fields, a change of shape, thresholds, early flag and templates at
+a commit under traffic, all eight GROUP registers and a new UDP_PORT, all 64
+group regulators with the global one and a change of group, and ``tod_ns``
+with its upper bits set. The top-level build makes only the ports of
+``ofg_top`` visible to the tests.
 
 The cycle figures of the specification for field, constant and derived
 feature landing, tree exits, trigger offer and admission, the outstanding
