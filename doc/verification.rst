@@ -228,7 +228,10 @@ requires the status of such a move within 48 cycles of the command, which
 allows the edit's own read and up to one message time before the move's first
 read. ``top.test_ist_move::test_moving_key_at_line_rate`` runs a move under
 back-to-back datagrams and checks the map results and records, but not the
-bound.
+bound. ``top.test_move_bound`` rings moves into maximum-size datagrams of
+32-byte messages and requires each status word, from the doorbell's
+``s_axil_bvalid`` to the rise of ``irq``, within 48 cycles more than a plain
+``inst_map`` takes on an idle map.
 
 4. Canary stop
 ==============
