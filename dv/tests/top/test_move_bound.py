@@ -227,7 +227,7 @@ async def test_move_bound_line_rate(dut):
     profile, ports, crowding, latency_plain = await setup(
         tb, FIRST_TARGET, {1: (2,), 4: (0,), 6: (1, 3)})
 
-    # the same move with no messages
+    # resident 1 moved with no messages
     targets = [FIRST_TARGET] + same_buckets(FIRST_TARGET, 3)
     idle_move = MapCommand(MAP, targets[0], NEW_SLOT, NEW_SLOT & 63, reset_state=True)
     latency_idle_move = await status_latency(tb, ports, idle_move)
