@@ -11,24 +11,37 @@ INCDIR      := rtl/include
 SHIP_FLIST  := rtl/ofg_top.f
 MACRO_FLIST := rtl/ofg_macros_tb.f
 
-.PHONY: ci lint lint-verilator lint-slang test coverage formal swap elab mutants model synth pnr gls clean
+.PHONY: ci lint lint-verilator lint-slang lint-verilator-macros lint-verilator-plain \
+        lint-slang-macros lint-slang-plain test coverage formal swap elab mutants model synth pnr gls clean
 
 # installs the pinned Python packages into VENV while lint and elab run
 ci:
 	python3 dv/ci.py --venv $(VENV)
 
-lint: lint-verilator lint-slang
+# The four passes are independent and each runs on one thread. They run side
+# by side, with output held per pass to keep the messages of a pass together.
+lint:
+	$(MAKE) --no-print-directory --jobs=4 --keep-going --output-sync=target \
+	  lint-verilator lint-slang
+
+lint-verilator: lint-verilator-macros lint-verilator-plain
+
+lint-slang: lint-slang-macros lint-slang-plain
 
 # The macro path is what synthesis maps and what the tests run. The plain
 # arrays are linted too, because synthesis still reads them for array sizes.
-lint-verilator:
+lint-verilator-macros:
 	verilator --lint-only -Wall -I$(INCDIR) -DOFG_SYN_MACROS -f $(SHIP_FLIST) -f $(MACRO_FLIST) \
 	  --top-module $(TOP)
+
+lint-verilator-plain:
 	verilator --lint-only -Wall -I$(INCDIR) -f $(SHIP_FLIST) --top-module $(TOP)
 
-lint-slang:
+lint-slang-macros:
 	slang -I$(INCDIR) -DOFG_SYN_MACROS -f $(SHIP_FLIST) -f $(MACRO_FLIST) --top $(TOP) \
 	  -Wextra -Werror --error-limit 50 -q
+
+lint-slang-plain:
 	slang -I$(INCDIR) -f $(SHIP_FLIST) --top $(TOP) -Wextra -Werror --error-limit 50 -q
 
 test:
