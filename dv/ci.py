@@ -25,12 +25,15 @@ PRINT = threading.Lock()
 # packages as soon as they are installed. Simulators run at a lower priority
 # than the builds they wait for. The proofs and the coverage run take the
 # cores that lint and elab leave, coverage below test and mutants.
+# Lint and elab keep the priority of the builds, because formal and coverage
+# wait for them. At nice 5 beside the compilers of test and mutants, each of
+# their single-threaded passes gets about a tenth of a core.
 #  target        nice  added for simulators  needs packages  waits for
 PLAN = [
     ("test",         0,     5,                   True,           ()),
     ("mutants",      0,     5,                   True,           ()),
-    ("elab",         5,     0,                   False,          ()),
-    ("lint",         5,     0,                   False,          ()),
+    ("elab",         0,     0,                   False,          ()),
+    ("lint",         0,     0,                   False,          ()),
     ("formal",       0,     0,                   False,          ("lint", "elab")),
     ("coverage",     5,     5,                   True,           ("lint", "elab")),
 ]
