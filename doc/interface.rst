@@ -81,10 +81,42 @@ seen from the block.
 ``xgmii_rxd`` and ``xgmii_rxc`` are sampled on every rising edge and are never
 stalled. ``tod_ns`` is sampled in the cycle that carries a frame's start
 character, and that sample is the frame's time stamp. All AXI ports follow the
-AXI4 and AXI4-Stream handshake rules. Reads on ``m_axi`` use ``arsize`` 4,
-``arburst`` INCR, never cross a 4 KB boundary and keep at most 16 reads in
-flight. The write channels carry only decision log records, with the rules of
-section 8.3.
+AXI4 and AXI4-Stream handshake rules. Reads on ``m_axi`` never cross a 4 KB
+boundary and keep at most 16 reads in flight. ``m_axi_rready`` can be held low
+while read data is owed. The write channels carry only decision log records,
+with the rules of section 8.3.
+
+The address channels of ``m_axi`` carry the values in the table. Every read
+and every write uses ID 0, so the host memory returns read data and write
+responses in issue order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Read (``ar*``)
+     - Write (``aw*``)
+   * - ``id``
+     - 0
+     - 0
+   * - ``len``
+     - 0 to 15
+     - 0 to 15
+   * - ``size``
+     - 4 (16 bytes)
+     - 4 (16 bytes)
+   * - ``burst``
+     - INCR
+     - INCR
+   * - ``lock``
+     - 0
+     - 0
+   * - ``cache``
+     - 0b0011
+     - 0b0011
+   * - ``prot``
+     - 0
+     - 0
 
 3. Reset
 ========
@@ -766,8 +798,11 @@ cycle, and a token taken at a handshake is subtracted after the refill, with
 the count floored at zero. ``reg_set`` takes effect in the cycle after the
 trigger unit takes its command from the command queue. There it sets the
 count to the smaller of the new σ and the count left after that cycle's take,
-clears the fraction and adds no token in that cycle. A trigger admitted in or before that cycle counts as
-presented before the ``reg_set``.
+clears the fraction and adds no token in that cycle. A trigger admitted in or
+before that cycle counts as presented before the ``reg_set``. When the command
+queue holds no earlier command, the trigger unit takes a ``reg_set`` in the
+cycle after the first cycle in which its doorbell's ``s_axil_bvalid`` is high,
+so the ``reg_set`` takes effect one cycle later.
 
 7.2 Admission
 -------------
@@ -1457,13 +1492,13 @@ edge or at that next edge.
 loader and canary use only the read channels, so reads and writes never wait
 for each other. When both are busy, both proceed at the rate the host memory
 accepts, and their order in memory is free, because the ring and the images
-must not overlap. Every write burst has ``awid`` 0, ``awsize`` 4 (16 bytes),
-``awburst`` INCR, ``awcache`` 0b0011, ``awprot`` 0 and ``wstrb`` all ones. A
-burst holds the records queued when it is issued, up to 16 beats, and ends at
-the last slot of the ring and at every 4 KB boundary. At most 16 bursts are
-waiting for a response. The first data beat of a burst follows its address
-handshake by at least one cycle, ``wlast`` marks its last beat, and
-``bready`` is 1 from the first cycle after the release of reset (section 3).
+must not overlap. Every write burst has the address fields of section 2.1 and
+``wstrb`` all ones. A burst holds the records queued when it is issued, up to
+16 beats, and ends at the last slot of the ring and at every 4 KB boundary. At
+most 16 bursts are waiting for a response. The first data beat of a burst
+follows its address handshake by at least one cycle, ``wlast`` marks its last
+beat, and ``bready`` is 1 from the first cycle after the release of reset
+(section 3).
 
 
 9. Commands
@@ -1472,17 +1507,52 @@ handshake by at least one cycle, ``wlast`` marks its last beat, and
 9.1 Doorbell and credit
 -----------------------
 
-The host writes a descriptor into DESC0 to DESC7 and then writes DOORBELL.
-``eng_halt`` and ``eng_resume`` act at the doorbell, are never refused and
-write no status word. Every other doorbell is accepted only while queued
-commands, running commands and unread status words together number fewer than
-16. A refused doorbell sets CREDIT bit 8 and IRQ_STATUS bit 1 and queues
-nothing. An accepted command writes exactly one status word.
+The host writes a descriptor into DESC0 to DESC7 and then writes DOORBELL,
+which copies the eight words into the command queue. DESC0 to DESC7 keep their
+contents, so a write after the doorbell changes only later commands, and a
+second doorbell queues the same descriptor again. ``eng_halt`` and
+``eng_resume`` act at the doorbell, are never refused and write no status
+word. Every other doorbell is accepted only while queued commands, running
+commands and unread status words together number fewer than 16. A refused
+doorbell sets CREDIT bit 8 and IRQ_STATUS bit 1 and queues nothing. An
+accepted command writes exactly one status word.
 
 Commands are dispatched by unit: model commands, map edits and regulator
 commands each run in queue order within their unit, and a command waiting for
 a busy unit never holds back another unit's commands. An unknown opcode is
 answered with BAD_OPCODE.
+
+A status word enters the status FIFO when its command ends, so the words
+follow the progress of the units and not queue order. The host matches a word
+to its command by the tag. When commands of two units end in one cycle, both
+words enter the FIFO and their order is free, except for the canary word of
+section 11.4.
+
+On an idle block (no traffic, the command queue empty and the reset walk of
+section 3 over) a status word enters the FIFO at the edge given in the table.
+Edge D is the edge at which the doorbell's ``s_axil_bvalid`` rises. ofg_ist
+therefore takes an idle map command at edge D + 2 (section 5.1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Status word enters at
+   * - Unknown opcode (BAD_OPCODE)
+     - D + 1
+   * - ``reg_set``
+     - D + 4
+   * - Model command refused when mdl takes it
+     - D + 4
+   * - ``inst_unmap``, and ``inst_map`` without a move
+     - D + 5
+
+A read of STATUS or STATUS_CNT sees the FIFO as it was before the edge of its
+address handshake. A word that enters at that edge is therefore left for the
+next read of STATUS. The word that a STATUS read removes frees its credit for
+a doorbell whose ``s_axil_bvalid`` rises at a later edge. A doorbell whose
+``s_axil_bvalid`` rises at the edge of that address handshake still counts
+the word as unread.
 
 9.2 Descriptor
 --------------
@@ -1937,11 +2007,11 @@ before.
 An armed commit switches at the first message whose sequence s satisfies
 (s - target) mod 2^32 < 2^31, or at the next message when ``next`` is set.
 That message and every later one use the new bank, and the epoch increments
-by one at the switch. At the switch the bank that was active becomes the
-previous bank. A message uses exactly one bank and one epoch, chosen at its
-type byte. Every accepted model command writes exactly one status word: at the
-end of a load or canary, at the switch, when it is superseded, or at once when
-it is refused.
+by one at the switch. The epoch is 16 bits wide and wraps from 0xFFFF to 0.
+At the switch the bank that was active becomes the previous bank. A message
+uses exactly one bank and one epoch, chosen at its type byte. Every accepted
+model command writes exactly one status word: at the end of a load or canary,
+at the switch, when it is superseded, or at once when it is refused.
 
 A load or a canary runs until its status is written, and model commands behind
 it wait in the queue, unless an urgent command stops the canary (section
@@ -2162,6 +2232,18 @@ The table gives the outcome wherever two requests can meet on one resource.
        count stays at zero or above.
    * - Doorbell against a full queue
      - Refused with CREDIT bit 8, except ``eng_halt`` and ``eng_resume``.
+   * - Doorbell against a STATUS read on a full queue
+     - The doorbell is accepted when the read's address handshake is at an
+       earlier edge than the rise of its ``s_axil_bvalid``, and refused when
+       it is at the same edge or later (section 9.1).
+   * - Status word entering the FIFO against a read of STATUS or STATUS_CNT
+       at the edge of the entry
+     - The read sees the FIFO without the word, and the next read of STATUS
+       returns it.
+   * - Status words of two units in one cycle
+     - Both enter the FIFO, in a free order (section 9.1).
+   * - Write of DESC0 to DESC7 against a command already rung
+     - The command keeps the descriptor copied at its doorbell.
    * - Commit against a later commit
      - The later one replaces the armed one, which answers SUPERSEDED.
    * - Rollback against an armed commit
