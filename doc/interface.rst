@@ -1455,7 +1455,9 @@ dropped after the last one written, the first record of the new ring carries
 the gap bit. LOG_BASE and LOG_SIZE take a write only while LOG_CTRL.enable is
 0 and LOG_STATUS.busy is 0, and a write at any other time is ignored with an
 OKAY response. LOG_STATUS.busy is 1 while records are queued or a burst waits
-for its response. A message released while LOG_CTRL.enable is 0 gets no
+for its response. It falls at the edge of the write response handshake of the
+last burst when no record is queued. A LOG_SIZE write whose ``s_axil_bvalid``
+rises at that edge still finds busy at 1 and is ignored. A message released while LOG_CTRL.enable is 0 gets no
 record, is not counted as dropped and sets no gap bit. Clearing
 LOG_CTRL.enable stops new records, and the records already queued are still
 written.
@@ -1514,8 +1516,8 @@ second doorbell queues the same descriptor again. ``eng_halt`` and
 ``eng_resume`` act at the doorbell, are never refused and write no status
 word. Every other doorbell is accepted only while queued commands, running
 commands and unread status words together number fewer than 16. A refused
-doorbell sets CREDIT bit 8 and IRQ_STATUS bit 1 and queues nothing. An
-accepted command writes exactly one status word.
+doorbell is answered OKAY, sets CREDIT bit 8 and IRQ_STATUS bit 1 and queues
+nothing. An accepted command writes exactly one status word.
 
 Commands are dispatched by unit: model commands, map edits and regulator
 commands each run in queue order within their unit, and a command waiting for
@@ -2319,6 +2321,9 @@ The table gives the outcome wherever two requests can meet on one resource.
    * - Host write of LOG_RD_INDEX against a record's ring check
      - The check uses the index in force one cycle after the record's retire
        beat (section 8.3).
+   * - Write of LOG_SIZE against the end of LOG_STATUS.busy
+     - A write whose ``s_axil_bvalid`` rises at the edge at which busy falls
+       is ignored (section 8.3).
    * - Log write error against a write of LOG_CTRL
      - The error wins and LOG_CTRL.enable is 0 (section 8.3).
    * - Interrupt cause event against its clear

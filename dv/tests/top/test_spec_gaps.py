@@ -50,7 +50,8 @@ def expect(tb, holds, text):
 # Port monitors
 # ============================================================================
 class HostPort:
-    """Handshakes on s_axil, by the cycle of the rising edge that takes them."""
+    """Handshakes on s_axil and m_axi write responses, by the rising edge
+    that takes them."""
 
     def __init__(self, dut):
         self.dut = dut
@@ -59,6 +60,7 @@ class HostPort:
         self.data_writes = []
         self.address_reads = []
         self.response_rises = []
+        self.memory_responses = []
         self.awready_first = None
         self.task = cocotb.start_soon(self._run())
 
@@ -78,6 +80,8 @@ class HostPort:
                 self.data_writes.append((self.cycle, int(dut.s_axil_wdata.value)))
             if bit(dut.s_axil_arvalid) and bit(dut.s_axil_arready):
                 self.address_reads.append((self.cycle, int(dut.s_axil_araddr.value)))
+            if bit(dut.m_axi_bvalid) and bit(dut.m_axi_bready):
+                self.memory_responses.append(self.cycle)
             now = bit(dut.s_axil_bvalid)
             if now and not response:
                 self.response_rises.append(self.cycle)
@@ -726,3 +730,101 @@ async def test_reg_set_effect_cycle(dut):
     expect(tb, effects == {EFFECT_CYCLE}, f"effect cycles {sorted(effects)} from {runs}, "
                                           f"expected {EFFECT_CYCLE}")
     assert not tb.board.errors, f"{len(tb.board.errors)} errors, first: {tb.board.errors[0]}"
+
+
+# ============================================================================
+# LOG_SIZE write against the end of the last log burst
+# ============================================================================
+LOG_KEYS = [0x00CA_0000 + index for index in range(4)]
+LOG_RING = 64
+LOG_OTHER_RING = 32
+BUSY_OFFSETS = range(-2, 5)
+BUSY_FALL = 0
+
+
+async def held_log_burst(tb, profile, seq):
+    """Log records written with their write responses held, then logging
+    disabled, so LOG_STATUS.busy stays 1 until the responses are released."""
+    await tb.write(p.OFG_REG_LOG_SIZE, LOG_RING)
+    await tb.write(p.OFG_REG_LOG_CTRL, 1)
+    tb.ram.write_if.b_channel.pause = True
+    tb.send(tb.datagram(seq, tb.bodies(profile, LOG_KEYS * 2)))
+    await tb.drain(100)
+    await tb.write(p.OFG_REG_LOG_CTRL, 0)
+    busy, _resp = await tb.read(p.OFG_REG_LOG_STATUS)
+    expect(tb, busy & 1, f"LOG_STATUS {busy:#x} with write responses held")
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_log_size_meets_busy_end(dut):
+    """Logging is disabled while a burst waits for its held write response.
+    The response is released, and LOG_STATUS reads swept across the end of
+    busy find that it falls at the edge of the last response handshake.
+    LOG_SIZE writes swept across that edge are taken only when their BVALID
+    rises at a later edge (Interface Specification, section 8.3)."""
+    tb = Testbench(dut, seed=8110, strict=False, watchdog=400_000)
+    await tb.start()
+    profile = all_buy_profile(2, seed=8110)
+    await engine_light(tb, profile, LOG_KEYS)
+    await first_switch(tb, profile, LOG_KEYS)
+    port = HostPort(dut)
+    responses = port.memory_responses
+    await tb.write(p.OFG_REG_LOG_BASE_LO, LOG_BASE & 0xFFFF_FFFF)
+    await tb.write(p.OFG_REG_LOG_BASE_HI, LOG_BASE >> 32)
+    seq = 0x1000
+
+    async def release():
+        await RisingEdge(dut.clk)
+        start = port.cycle
+        tb.ram.write_if.b_channel.pause = False
+        return start
+
+    # lag from the release to the last response
+    await held_log_burst(tb, profile, seq)
+    start = await release()
+    await ClockCycles(dut.clk, 60)
+    lag = responses[-1] - start
+    tb.log.info("last write response %d edges after the release", lag)
+
+    # edge at which busy falls
+    busy_seen = {}
+    for offset in BUSY_OFFSETS:
+        seq += 0x100
+        await held_log_burst(tb, profile, seq)
+        start = await release()
+        word, _resp = await raw_read(tb, p.OFG_REG_LOG_STATUS, max(0, lag + offset - 1))
+        edge = port.last_read_of(p.OFG_REG_LOG_STATUS) - responses[-1]
+        busy_seen[edge] = word & 1
+        await ClockCycles(dut.clk, 40)
+    tb.log.info("LOG_STATUS.busy by read edge after the last response: %s", busy_seen)
+    idle = sorted(edge for edge, busy in busy_seen.items() if not busy)
+    held = sorted(edge for edge, busy in busy_seen.items() if busy)
+    expect(tb, idle and (not held or max(held) < min(idle)), f"busy by edge {busy_seen}")
+    fall = min(idle) - 1 if idle else None
+    expect(tb, fall == BUSY_FALL, f"busy falls at edge {fall} after the last response, "
+                                  f"expected {BUSY_FALL}")
+
+    # LOG_SIZE writes across that edge
+    taken = {}
+    for offset in BUSY_OFFSETS:
+        seq += 0x100
+        await held_log_burst(tb, profile, seq)
+        start = await release()
+        while port.cycle < start + lag + offset - 2:
+            await RisingEdge(dut.clk)
+        response = await raw_write(tb, p.OFG_REG_LOG_SIZE, LOG_OTHER_RING)
+        edge = port.response_rises[-1] - 1 - responses[-1]
+        size, _resp = await tb.read(p.OFG_REG_LOG_SIZE)
+        taken[edge] = size == LOG_OTHER_RING
+        expect(tb, response == 0, f"LOG_SIZE write at {edge}: bresp {response}")
+        await ClockCycles(dut.clk, 40)
+    tb.log.info("busy falls at edge %s after the last response, LOG_SIZE taken by write "
+                "edge: %s", fall, taken)
+    ignored = sorted(edge for edge, took in taken.items() if not took)
+    took = sorted(edge for edge, took in taken.items() if took)
+    expect(tb, took and (not ignored or max(ignored) < min(took)), f"taken by edge {taken}")
+    for edge, took_it in taken.items():
+        expect(tb, took_it == (edge > BUSY_FALL),
+               f"LOG_SIZE write at edge {edge}, busy falls at {BUSY_FALL}: taken {took_it}")
+    tb.count_check = False
+    await tb.finish()
