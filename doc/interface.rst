@@ -981,6 +981,49 @@ is refused as halted. The bound of section 8.1 then runs from that cycle.
 own frame's status. An ``eng_halt`` while the engine is halted and an
 ``eng_resume`` while it runs have no effect.
 
+7.6 Latency and throughput
+--------------------------
+
+The trigger latency runs from the receive word (cycle t of section 4.5) that
+carries the last byte of the last feature the decision needed, to the cycle in
+which the trigger's ``m_axis_tvalid`` rises. The needed byte is never earlier
+than the type byte. For a decision on the score it is the latest byte among
+the features on the paths of all trees, and for an early decision the latest
+among the features on the paths of the trees that had exited when the bounds
+fixed it. A derived feature counts with its source field (section 5.3). The
+key always counts, because a buy or sell is admitted only once its lookup has
+returned (section 7.2).
+
+The latency target is given in the table. It applies while no feature drives
+more than 512 nodes, messages arrive no faster than back-to-back 32-byte
+messages, and the output stage is free. Profiles close to that node limit can
+miss it, and the Verification Plan, section 12, lists the cases measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Shape
+     - Trees
+     - Latency target
+   * - 0
+     - 128
+     - 20 cycles
+   * - 1
+     - 64
+     - 20 cycles
+   * - 2
+     - 32
+     - 16 cycles
+   * - 3
+     - 16
+     - 16 cycles
+
+Back-to-back frames of 1,518 bytes, each carrying 32-byte messages back to
+back in its 1,472 payload bytes, are received at line rate with no datagram
+dropped by admission, and every message is decided. This holds for the
+largest profiles, with 32 features that drive nodes and templates of 32
+entries.
+
 8. Registers
 ============
 
