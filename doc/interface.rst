@@ -804,6 +804,10 @@ queue holds no earlier command, the trigger unit takes a ``reg_set`` in the
 cycle after the first cycle in which its doorbell's ``s_axil_bvalid`` is high,
 so the ``reg_set`` takes effect one cycle later.
 
+Since a token is taken at every trigger handshake, the triggers that draw on
+one regulator number at most σ + ρt in any window of t cycles in which its
+settings do not change.
+
 7.2 Admission
 -------------
 
