@@ -168,9 +168,9 @@ queue and FIFO is empty. Registers take the reset values of section 8.
 
 A frame starts with ``/S/`` (0xFB) in lane 0 or lane 4, followed by six
 preamble bytes 0x55 and the SFD 0xD5, and ends with ``/T/`` (0xFD) in any lane.
-A frame is received after a gap of 5 bytes or more from the end character to
-``/S/`` (IEEE 802.3, clause 4.4.2). A frame with a bad preamble is not
-received and gets no datagram checks. It counts under counters 0 and 4
+A frame is received after a gap of any length from the end character of the
+previous frame, also when its ``/S/`` directly follows that ``/T/``. A frame
+with a bad preamble is not received and gets no datagram checks. It counts under counters 0 and 4
 (section 8.1). The table lists the checks applied to every frame. The
 datagram checks (VLAN, IPv4 header, UDP length and destination) are applied
 in the order of the table, and the first one that fails decides the
@@ -2291,6 +2291,9 @@ The table gives the outcome wherever two requests can meet on one resource.
        returns it.
    * - Status words of two units in one cycle
      - Both enter the FIFO, in a free order (section 9.1).
+   * - Frame start against the end of the previous frame
+     - Both frames are received at any gap, also with ``/S/`` in the lane
+       after ``/T/`` (section 4.1).
    * - Write of DESC0 to DESC7 against a command already rung
      - The command keeps the descriptor copied at its doorbell.
    * - Commit against a later commit

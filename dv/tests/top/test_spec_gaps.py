@@ -5,13 +5,16 @@
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
+from cocotbext.eth import XgmiiFrame
 
 from ofgmodel import host
 from ofgmodel import params as p
+from ofgmodel.feed import build_payload
+from ofgmodel.frames import PREAMBLE, udp_frame, with_fcs
 from ofgmodel.profiles import all_buy_profile
-from ofgtb import Testbench
-from tbx_host import (CANARY_BASE, CANARY_STRIDE, canary, engine_light, first_switch,
-                      stage)
+from ofgtb import XGMII_START, PendingFrame, Testbench
+from tbx_host import (CANARY_BASE, CANARY_STRIDE, canary, counter_delta, engine_light,
+                      first_switch, read_counters, stage)
 from test_canary_stop import vectors_for
 from test_log import LogHost
 
@@ -827,4 +830,65 @@ async def test_log_size_meets_busy_end(dut):
         expect(tb, took_it == (edge > BUSY_FALL),
                f"LOG_SIZE write at edge {edge}, busy falls at {BUSY_FALL}: taken {took_it}")
     tb.count_check = False
+    await tb.finish()
+
+
+# ============================================================================
+# Inter-frame gap down to none
+# ============================================================================
+# Both frames go out as one source frame, so the idle characters between the
+# first /T/ and the second /S/ are exactly those placed here. The first frame
+# takes Ethernet padding so that the second /S/ falls in the chosen lane.
+GAP_IDLES = range(0, 9)
+GAP_COUNTERS = {"received": 0, "bad_fcs": 1, "error_char": 2, "length": 3, "admitted": 7,
+                "started": 8, "good": 43}
+XGMII_TERMINATE = 0xFD
+XGMII_IDLE = 0x07
+
+
+def back_to_back(first, second, idles):
+    data = bytearray(PREAMBLE + first)
+    control = [0] * len(data)
+    data += bytes([XGMII_TERMINATE] + [XGMII_IDLE] * idles + [XGMII_START]) + PREAMBLE[1:]
+    control += [1] * (idles + 2) + [0] * (len(PREAMBLE) - 1)
+    data += second
+    control += [0] * len(second)
+    return XgmiiFrame(bytes(data), control)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_short_interframe_gap(dut):
+    """Two good frames with 0 to 8 idle characters between the /T/ of the
+    first and the /S/ of the second, which falls in lane 0 and in lane 4.
+    Both frames are received, good and evaluated against the model at every
+    gap (Interface Specification, section 4.1)."""
+    tb = Testbench(dut, seed=8111, strict=False, watchdog=400_000)
+    await tb.start()
+    profile = all_buy_profile(2, seed=8111)
+    await engine_light(tb, profile, GAP_KEYS)
+    await first_switch(tb, profile, GAP_KEYS)
+    seq = 0x2000
+    wrong = []
+    for idles, lane in [(idles, lane) for idles in GAP_IDLES for lane in (0, 4)]:
+        body = udp_frame(build_payload(seq, tb.bodies(profile, GAP_KEYS[:2]), tb.model.feed),
+                         tb.model.rx)
+        second_start = len(PREAMBLE) + len(with_fcs(body)) + 1 + idles
+        first = with_fcs(body + bytes((lane - second_start) % 8))
+        second = tb.datagram(seq + 2, tb.bodies(profile, GAP_KEYS[2:]))
+        seq += 0x10
+        before = await read_counters(tb, list(GAP_COUNTERS.values()))
+        tb.pending += [PendingFrame(first), PendingFrame(second)]
+        tb.xgmii.send_nowait(back_to_back(first, second, idles))
+        await tb.traffic_idle(300)
+        delta = counter_delta(before, await read_counters(tb, list(GAP_COUNTERS.values())))
+        seen = {name: delta[index] for name, index in GAP_COUNTERS.items()}
+        tb.log.info("%d idle characters, second /S/ in lane %d: %s", idles, lane,
+                    ", ".join(f"{name} {count}" for name, count in seen.items()))
+        wanted = {name: 0 for name in GAP_COUNTERS}
+        wanted.update(received=2, good=2, admitted=2, started=4)
+        if seen != wanted:
+            wrong.append(f"{idles} idle characters, lane {lane}: counters {seen}, expected "
+                         f"{wanted}")
+    await tb.drain(200)
+    assert not wrong, "; ".join(wrong)
     await tb.finish()
