@@ -1032,7 +1032,8 @@ entries.
 ============
 
 The AXI4-Lite port decodes the byte addresses in the table. Every register is
-32 bits wide and word aligned. Address bits 1:0 are ignored. An access to an
+32 bits wide and word aligned. Address bits 1:0, ``awprot`` and ``arprot`` are
+ignored. An access to an
 unlisted address returns SLVERR, a read of it returns 0 and a write has no
 effect.
 

@@ -157,12 +157,12 @@ async def hold_valid(dut, valid, ready, delay):
     valid.value = 0
 
 
-async def raw_write(tb, address, value, address_delay=0, data_delay=0):
+async def raw_write(tb, address, value, address_delay=0, data_delay=0, prot=0):
     """One AXI4-Lite write with AW and W raised on their own cycles. The
     response is taken by the manager's B sink and returned from there."""
     dut = tb.dut
     dut.s_axil_awaddr.value = address
-    dut.s_axil_awprot.value = 0
+    dut.s_axil_awprot.value = prot
     dut.s_axil_wdata.value = value
     dut.s_axil_wstrb.value = 0xF
     address_task = cocotb.start_soon(hold_valid(dut, dut.s_axil_awvalid, dut.s_axil_awready,
@@ -175,12 +175,12 @@ async def raw_write(tb, address, value, address_delay=0, data_delay=0):
     return int(response.bresp)
 
 
-async def raw_read(tb, address, delay=0):
+async def raw_read(tb, address, delay=0, prot=0):
     dut = tb.dut
     for _ in range(delay):
         await RisingEdge(dut.clk)
     dut.s_axil_araddr.value = address
-    dut.s_axil_arprot.value = 0
+    dut.s_axil_arprot.value = prot
     await hold_valid(dut, dut.s_axil_arvalid, dut.s_axil_arready, 0)
     response = await tb.axil.read_if.r_channel.recv()
     return int(response.rdata), int(response.rresp)
@@ -391,13 +391,15 @@ async def test_descriptor_after_doorbell(dut):
 # AXI4-Lite channel order
 # ============================================================================
 ORDER_CASES = ((0, 0), (0, 3), (3, 0), (0, 1), (1, 0))
+PROT_VALUES = range(8)
 RESPONSE_HOLD = 20
 
 
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def test_host_write_channel_order(dut):
-    """AW and W raised in either order or together, and a response held by
-    bready low: every write takes effect and BVALID and BRESP stay stable
+    """AW and W raised in either order or together, every value of AWPROT
+    and ARPROT, and a response held by bready low: every write takes effect,
+    the protection fields change nothing, and BVALID and BRESP stay stable
     until the response is taken."""
     tb = Testbench(dut, seed=8104, strict=False)
     await tb.start()
@@ -411,6 +413,14 @@ async def test_host_write_channel_order(dut):
         expect(tb, (response, seen) == (0, value),
                f"AW after {address_delay}, W after {data_delay}: bresp {response}, "
                f"UDP_PORT {seen:#x}, expected {value:#x}")
+
+    # every protection value, on a write and on a read
+    for prot in PROT_VALUES:
+        value = 0x2000 + prot
+        response = await raw_write(tb, p.OFG_REG_UDP_PORT, value, prot=prot)
+        seen, read_response = await raw_read(tb, p.OFG_REG_UDP_PORT, prot=prot)
+        expect(tb, (response, read_response, seen) == (0, 0, value),
+               f"prot {prot}: bresp {response}, rresp {read_response}, UDP_PORT {seen:#x}")
 
     # response held
     sink = tb.axil.write_if.b_channel
