@@ -2073,7 +2073,11 @@ clears the bank's previous-bank mark at its start, whatever the outcome of its
 load checks, so a rollback to that bank is refused from then on. A refused
 load (0x11, BAD_ARG or BUSY) issues no read and changes no flag of its bank. A
 model command runs only in a cycle without a message start, and it sees the
-bank state left by every earlier message start.
+bank state left by every earlier message start. When no earlier model command
+is queued, an ``mdl_commit`` can switch at a message only when the framer
+takes the data item that holds the message's type byte (section 4.5) in the
+second cycle after the first cycle in which the doorbell's ``s_axil_bvalid``
+is high, or later. With ``next`` set it switches at the first such message.
 
 A rollback while a commit is armed replaces that commit. With two banks the
 previous bank, when intact, is the bank the commit targets, so the rollback
@@ -2258,6 +2262,10 @@ The table gives the outcome wherever two requests can meet on one resource.
        map and slot state either wholly before or wholly after the edit, and
        which one is free. An ``inst_map`` enters the lookup after the last
        state pass of every message that has found its slot (section 5.1).
+   * - Commit doorbell against the type byte of a message
+     - The commit can switch at the message only when the framer takes the
+       data item of its type byte two or more cycles after the first cycle
+       of the doorbell's ``s_axil_bvalid`` (section 11.2).
    * - Commit against messages in flight
      - Messages that started before the switch finish on the old bank. The
        old bank drains and cannot be loaded until its last message retires.

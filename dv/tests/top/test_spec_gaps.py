@@ -902,3 +902,109 @@ async def test_short_interframe_gap(dut):
     await tb.drain(200)
     assert not wrong, "; ".join(wrong)
     await tb.finish()
+
+
+# ============================================================================
+# Commit at the next message against a frame in progress
+# ============================================================================
+# A message takes its bank at its type byte. Each run rings a forced commit
+# with next set at a swept cycle against a datagram of 32-byte messages, and
+# the epoch in the trigger of every message shows which messages took the
+# new bank. The data item that carries a type byte is placed on the port
+# cycles as section 4.5 gives its unstalled cycle.
+SWITCH_KEYS = [0x00CB_0000 + index for index in range(4)]
+SWITCH_MESSAGES = 8
+SWITCH_BODY = 32
+SWITCH_OFFSETS = range(-6, 14)
+UDP_PAYLOAD_AT = 14 + 20 + 8
+SWITCH_LEAD = 2
+
+
+def type_item_cycles(tb, start, lane):
+    """Unstalled cycle of the data item that holds each message's type byte."""
+    feed = tb.model.feed
+    cycles = []
+    for index in range(SWITCH_MESSAGES):
+        type_byte = feed.header_length + index * (SWITCH_BODY + 2) + 2 + feed.type_offset
+        last_of_item = type_byte // 8 * 8 + 7
+        word = start + (lane + len(PREAMBLE) + UDP_PAYLOAD_AT + last_of_item) // 8
+        cycles.append(word + 1)
+    return cycles
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_commit_next_meets_frame(dut):
+    """Forced commits with next set, rung at swept cycles against the
+    messages of a datagram. A message takes the new bank exactly when the
+    framer takes the data item of its type byte in the second cycle after
+    the first cycle of the doorbell's BVALID or later (Interface
+    Specification, section 11.2)."""
+    tb = Testbench(dut, seed=8112, strict=False, watchdog=400_000)
+    await tb.start()
+    profile = all_buy_profile(2, seed=8112)
+    await engine_light(tb, profile, SWITCH_KEYS)
+    await first_switch(tb, profile, SWITCH_KEYS)
+    await tb.load(1, profile)
+    await pop_all(tb)
+
+    # the scoreboard cannot place a commit rung while its frame arrives
+    starts = []
+
+    def frame_started(timing):
+        tb.pending.pop(0)
+        starts.append((timing.start_cycle, timing.lane))
+
+    tb._frame_started = frame_started
+    tb._record_seen = lambda record: None
+    word, _resp = await tb.read(p.OFG_REG_ENGINE)
+    bank, epoch = word >> 2 & 1, word >> 16
+
+    await stage(tb, host.mdl_commit(tb.next_tag(), 1 - bank, None, True))
+    await RisingEdge(dut.clk)
+    begin = tb.cycle
+    tb.send(tb.datagram(0x3000, tb.bodies(profile, SWITCH_KEYS, length=SWITCH_BODY)))
+    await raw_write(tb, p.OFG_REG_DOORBELL, 1)
+    write_lead = tb.bvalid_rise - begin
+    await tb.traffic_idle(200)
+    await pop_all(tb)
+    bank, epoch = 1 - bank, epoch + 1
+
+    seq = 0x4000
+    pairs = []
+    for offset in SWITCH_OFFSETS:
+        await stage(tb, host.mdl_commit(tb.next_tag(), 1 - bank, None, True))
+        keys = [SWITCH_KEYS[index % len(SWITCH_KEYS)] for index in range(SWITCH_MESSAGES)]
+        first_record = len(tb.records)
+        frames = len(starts)
+        tb.send(tb.datagram(seq, tb.bodies(profile, keys, length=SWITCH_BODY)))
+        await tb.wait_until(lambda: len(starts) > frames, 3000, "frame start")
+        start, lane = starts[-1]
+        items = type_item_cycles(tb, start, lane)
+        while tb.cycle < items[0] + offset - 1 - write_lead:
+            await RisingEdge(dut.clk)
+        await raw_write(tb, p.OFG_REG_DOORBELL, 1)
+        doorbell = tb.bvalid_rise
+        await tb.traffic_idle(300)
+        words = await pop_all(tb)
+        epochs = {record.seq - seq: record.epoch for record in tb.records[first_record:]
+                  if record.kind == p.OFG_REC_TRIGGER}
+        expect(tb, sorted(epochs) == list(range(SWITCH_MESSAGES)) and len(words) == 1
+               and words[0].code == p.OFG_ST_OK,
+               f"offset {offset}: triggers of messages {sorted(epochs)}, words {words}")
+        switched = [epochs.get(index) == epoch + 1 for index in range(SWITCH_MESSAGES)]
+        expect(tb, switched == sorted(switched) and any(switched),
+               f"offset {offset}: new epoch by message {switched} ({epochs})")
+        pairs += [(items[index] - doorbell, switched[index]) for index in range(SWITCH_MESSAGES)]
+        tb.log.info("BVALID from cycle %+d of the first type item: first new message %s",
+                    doorbell - items[0], switched.index(True) if any(switched) else None)
+        bank, epoch, seq = 1 - bank, epoch + 1, seq + 0x100
+
+    # one threshold on the lead of the type item over the first BVALID cycle
+    old = [lead for lead, new in pairs if not new]
+    new = [lead for lead, new in pairs if new]
+    tb.log.info("type item lead over the first BVALID cycle: old bank up to %s, new bank "
+                "from %s", max(old, default=None), min(new, default=None))
+    expect(tb, old and new and max(old) == SWITCH_LEAD - 1 and min(new) == SWITCH_LEAD,
+           f"old bank at leads {sorted(set(old))}, new bank at {sorted(set(new))}, expected "
+           f"the new bank from a lead of {SWITCH_LEAD}")
+    assert not tb.board.errors, f"{len(tb.board.errors)} errors, first: {tb.board.errors[0]}"
