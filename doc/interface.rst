@@ -167,14 +167,14 @@ queue and FIFO is empty. Registers take the reset values of section 8.
 ----------
 
 A frame starts with ``/S/`` (0xFB) in lane 0 or lane 4, followed by six
-preamble bytes 0x55 and the SFD 0xD5, and ends with ``/T/`` (0xFD) in any lane.
-A frame is received after a gap of any length from the end character of the
-previous frame, also when its ``/S/`` directly follows that ``/T/``. A frame
-with a bad preamble is not received and gets no datagram checks. It counts under counters 0 and 4
-(section 8.1). The table lists the checks applied to every frame. The
-datagram checks (VLAN, IPv4 header, UDP length and destination) are applied
-in the order of the table, and the first one that fails decides the
-datagram's one count.
+preamble bytes 0x55 and the SFD 0xD5, and ends with ``/T/`` (0xFD) in any
+lane. A frame is received after a gap of any length from the end character of
+the previous frame, also when its ``/S/`` directly follows that ``/T/``. A
+frame with a bad preamble is not received and gets no datagram checks. It
+counts under counters 0 and 4 (section 8.1). The table lists the checks
+applied to every frame. The datagram checks (VLAN, IPv4 header, UDP length and
+destination) are applied in the order of the table, and the first one that
+fails decides the datagram's one count.
 
 .. list-table::
    :header-rows: 1
@@ -1033,9 +1033,8 @@ entries.
 
 The AXI4-Lite port decodes the byte addresses in the table. Every register is
 32 bits wide and word aligned. Address bits 1:0, ``awprot`` and ``arprot`` are
-ignored. An access to an
-unlisted address returns SLVERR, a read of it returns 0 and a write has no
-effect.
+ignored. An access to an unlisted address returns SLVERR, a read of it returns
+0 and a write has no effect.
 
 .. list-table::
    :header-rows: 1
@@ -1497,18 +1496,18 @@ LOG_SIZE returns SLVERR and leaves LOG_RD_INDEX unchanged. The phase bit
 lets the host find new records by polling memory instead of LOG_WR_INDEX.
 
 Logging is started by writing LOG_BASE_LO, LOG_BASE_HI and LOG_SIZE, then
-LOG_CTRL.enable. Writing LOG_SIZE sets LOG_WR_INDEX and LOG_RD_INDEX to 0
-and the phase to 1, so the new ring starts empty. It leaves the gap bit pending, so when records were
-dropped after the last one written, the first record of the new ring carries
-the gap bit. LOG_BASE and LOG_SIZE take a write only while LOG_CTRL.enable is
-0 and LOG_STATUS.busy is 0, and a write at any other time is ignored with an
-OKAY response. LOG_STATUS.busy is 1 while records are queued or a burst waits
-for its response. It falls at the edge of the write response handshake of the
-last burst when no record is queued. A LOG_SIZE write whose ``s_axil_bvalid``
-rises at that edge still finds busy at 1 and is ignored. A message released while LOG_CTRL.enable is 0 gets no
-record, is not counted as dropped and sets no gap bit. Clearing
-LOG_CTRL.enable stops new records, and the records already queued are still
-written.
+LOG_CTRL.enable. Writing LOG_SIZE sets LOG_WR_INDEX and LOG_RD_INDEX to 0 and
+the phase to 1, so the new ring starts empty. It leaves the gap bit pending,
+so when records were dropped after the last one written, the first record of
+the new ring carries the gap bit. LOG_BASE and LOG_SIZE take a write only
+while LOG_CTRL.enable is 0 and LOG_STATUS.busy is 0, and a write at any other
+time is ignored with an OKAY response. LOG_STATUS.busy is 1 while records are
+queued or a burst waits for its response. It falls at the edge of the write
+response handshake of the last burst when no record is queued. A LOG_SIZE
+write whose ``s_axil_bvalid`` rises at that edge still finds busy at 1 and is
+ignored. A message released while LOG_CTRL.enable is 0 gets no record, is not
+counted as dropped and sets no gap bit. Clearing LOG_CTRL.enable stops new
+records, and the records already queued are still written.
 
 **Ring full and drops.** A record claims its ring slot when it enters the
 record FIFO, which holds 128 records. A record released while logging is on is
