@@ -1008,3 +1008,49 @@ async def test_commit_next_meets_frame(dut):
            f"old bank at leads {sorted(set(old))}, new bank at {sorted(set(new))}, expected "
            f"the new bank from a lead of {SWITCH_LEAD}")
     assert not tb.board.errors, f"{len(tb.board.errors)} errors, first: {tb.board.errors[0]}"
+
+
+# ============================================================================
+# Start character outside lanes 0 and 4
+# ============================================================================
+OTHER_LANES = (1, 2, 3, 5, 6, 7)
+OTHER_LANE_IDLES = 12
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_start_in_other_lane(dut):
+    """A good frame, then a second frame whose /S/ sits in lane 1, 2, 3, 5, 6
+    or 7, then a normal frame. Only lanes 0 and 4 start a frame
+    (Interface Specification, section 4.1), so the second frame is neither
+    received nor counted, and the receiver takes the third frame as usual."""
+    tb = Testbench(dut, seed=8113, strict=False, watchdog=400_000)
+    await tb.start()
+    profile = all_buy_profile(2, seed=8113)
+    await engine_light(tb, profile, GAP_KEYS)
+    await first_switch(tb, profile, GAP_KEYS)
+    seq = 0x5000
+    wrong = []
+    for lane in OTHER_LANES:
+        body = udp_frame(build_payload(seq, tb.bodies(profile, GAP_KEYS[:2]), tb.model.feed),
+                         tb.model.rx)
+        second_start = len(PREAMBLE) + len(with_fcs(body)) + 1 + OTHER_LANE_IDLES
+        first = with_fcs(body + bytes((lane - second_start) % 8))
+        second = tb.datagram(seq + 2, tb.bodies(profile, GAP_KEYS[2:]))
+        third = tb.datagram(seq + 4, tb.bodies(profile, GAP_KEYS[:2]))
+        seq += 0x10
+        before = await read_counters(tb, list(GAP_COUNTERS.values()))
+        tb.pending.append(PendingFrame(first))
+        tb.xgmii.send_nowait(back_to_back(first, second, OTHER_LANE_IDLES))
+        tb.send(third)
+        await tb.traffic_idle(300)
+        delta = counter_delta(before, await read_counters(tb, list(GAP_COUNTERS.values())))
+        seen = {name: delta[index] for name, index in GAP_COUNTERS.items()}
+        tb.log.info("/S/ in lane %d: %s", lane,
+                    ", ".join(f"{name} {count}" for name, count in seen.items()))
+        wanted = {name: 0 for name in GAP_COUNTERS}
+        wanted.update(received=2, good=2, admitted=2, started=4)
+        if seen != wanted:
+            wrong.append(f"/S/ in lane {lane}: counters {seen}, expected {wanted}")
+    await tb.drain(200)
+    assert not wrong, "; ".join(wrong)
+    await tb.finish()
