@@ -170,13 +170,13 @@ A frame starts with ``/S/`` (0xFB) in lane 0 or lane 4, followed by six
 preamble bytes 0x55 and the SFD 0xD5, and ends with ``/T/`` (0xFD) in any
 lane. A frame is received after a gap of any length from the end character of
 the previous frame, also when its ``/S/`` directly follows that ``/T/``. A
-``/S/`` in any other lane starts no frame, and the characters from it up to
-the next ``/S/`` in lane 0 or lane 4 are ignored and counted nowhere. A frame
-with a bad preamble is not received and gets no datagram checks. It counts
-under counters 0 and 4 (section 8.1). The table lists the checks applied to
-every frame. The datagram checks (VLAN, IPv4 header, UDP length and
-destination) are applied in the order of the table, and the first one that
-fails decides the datagram's one count.
+Between frames, a ``/S/`` in any other lane starts no frame, and the
+characters from it up to the next ``/S/`` in lane 0 or lane 4 are ignored and
+counted nowhere. A frame with a bad preamble is not received and gets no
+datagram checks. It counts under counters 0 and 4 (section 8.1). The table
+lists the checks applied to every frame. The datagram checks (VLAN, IPv4
+header, UDP length and destination) are applied in the order of the table, and
+the first one that fails decides the datagram's one count.
 
 .. list-table::
    :header-rows: 1
@@ -2304,7 +2304,7 @@ The table gives the outcome wherever two requests can meet on one resource.
    * - Frame start against the end of the previous frame
      - Both frames are received at any gap, also with ``/S/`` in the lane
        after ``/T/`` (section 4.1).
-   * - ``/S/`` outside lanes 0 and 4 against the receiver
+   * - ``/S/`` outside lanes 0 and 4 between frames
      - No frame starts, and nothing is counted up to the next ``/S/`` in
        lane 0 or lane 4 (section 4.1).
    * - Write of DESC0 to DESC7 against a command already rung
