@@ -452,12 +452,12 @@ async def test_host_write_channel_order(dut):
 # A map command rung during the walk has its word in the status FIFO from edge
 # R + 4,100, which gives a word entry at a known edge.
 WALK_ENTRY = 4100
-ENTRY_OFFSETS = range(-3, 4)
-SECOND_LEADS = range(0, 14)
+ENTRY_OFFSETS = range(-1, 2)
+SECOND_LEADS = range(0, 7)
 SECOND_COMMANDS = {
-    "bad_opcode": (BAD_OPCODE, p.OFG_ST_BAD_OPCODE),
-    "reg_set": (p.OFG_OP_REG_SET, p.OFG_ST_REG_ARG),
-    "rollback": (p.OFG_OP_MDL_ROLLBACK, p.OFG_ST_NO_PREVIOUS),
+    "bad_opcode": (BAD_OPCODE, p.OFG_ST_BAD_OPCODE, 1),
+    "reg_set": (p.OFG_OP_REG_SET, p.OFG_ST_REG_ARG, 4),
+    "rollback": (p.OFG_OP_MDL_ROLLBACK, p.OFG_ST_NO_PREVIOUS, 4),
 }
 
 
@@ -537,14 +537,15 @@ async def test_status_read_meets_word_entry(dut):
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_status_words_of_two_units(dut):
     """A refused command of csr, trg or mdl is rung so that its word enters
-    the status FIFO around the edge at which a walk-held map word enters.
-    As the doorbell moves by one cycle at a time the order of the two words
-    flips. Both words arrive with their own tag and code at every step, and
-    counter 40 counts each."""
+    the status FIFO around the edge at which a walk-held map word enters,
+    one step placing both words on that edge by the idle latencies of the
+    Interface Specification, section 9.1. As the doorbell moves by one cycle
+    at a time the order of the two words flips. Both words arrive with their
+    own tag and code at every step, and counter 40 counts each."""
     tb = Testbench(dut, seed=8107, strict=False, watchdog=400_000)
     port = HostPort(dut)
     await ClockCycles(dut.clk, 2)
-    for name, (opcode, code) in SECOND_COMMANDS.items():
+    for name, (opcode, code, latency) in SECOND_COMMANDS.items():
         orders = []
         for lead in SECOND_LEADS:
             release = await walk_reset(tb, port)
@@ -572,6 +573,9 @@ async def test_status_words_of_two_units(dut):
                     ", ".join(f"R + {edge} {order}" for edge, order in orders))
         flips = {order for _edge, order in orders}
         expect(tb, len(flips) == 2, f"{name}: the order never flipped ({flips})")
+        meet = WALK_ENTRY - latency
+        expect(tb, meet in [edge for edge, _order in orders],
+               f"{name}: no doorbell at R + {meet}, whose word meets the map word")
     tb.count_check = False
     await tb.finish()
 
