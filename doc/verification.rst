@@ -725,6 +725,10 @@ which closes the command proofs of ofg_csr where yices and boolector ran past
      - Command order of ofg_csr, marks in the queued descriptors and the
        descriptor on offer
      - Unbounded, 1-induction
+   * - ``acc_csa_full``
+     - Carry-save tree of ofg_acc at its full 32 operands of 22 bits, each
+       compressor, passed word and link between levels
+     - Combinational, level by level
    * - ``csr_owner``
      - Owner of the descriptor slot of each queued command of ofg_csr, and
        the busy slots
@@ -800,13 +804,25 @@ within the cycle. The marked commands of ``csr_order`` and ``csr_urgent`` only
 narrow the inputs, so the properties proved for any doorbell tag hold for
 them as well.
 
-On an 8-core machine with a place-and-route run holding six cores (load 8 to
-10), the fourteen proofs took 113 s two at a time. ``acc_early`` took 40 s,
-``fsb_mapped`` 39 s, ``csr_order`` 34 s, the other csr proofs 17 s to 23 s
-and each remaining proof 11 s or less. Under the same load, the command and
-slot properties took 154 s as one job, which is why they are split. The
-carry-save tree is proved only at the 4 operands of the formal configuration.
-The full tree of 32 operands of 22 bits did not finish within 200 s.
+On an 8-core machine under a load of 14 to 17, the fifteen proofs took 50 s
+two at a time. ``fsb_mapped`` and ``csr_order`` took 15 s, ``acc_early`` and
+``acc_csa_full`` 12 s, the other csr proofs 6 s to 8 s and each remaining
+proof 5 s or less. At a load of 8 to 10, the command and slot properties took
+154 s as one job, which is why they are split.
+
+The carry-save tree is proved at the full size of ofg_acc by
+``acc_csa_full``, one 3:2 compressor at a time, because a direct comparison of
+sum + carry with a plain sum of 32 operands did not finish (bitwuzla ran past
+240 s, ABC ``&cec``, ``iprove`` and ``dprove`` past 150 s each). The harness
+asserts that every compressor keeps the sum of its three words modulo
+2\ :sup:`22`, that the words left over pass unchanged, that each level reads
+the words of the level before it and the first level reads the operands, and
+that sum and carry are the two words of the last level. Elaboration fails
+unless every level is as wide as its compressors and passed words. The
+compressors and passed words take each word into and out of a level once, so
+every level keeps the sum of its words, and by induction over the levels
+sum + carry equals the sum of the operands modulo 2\ :sup:`22`. ``acc_csa``
+compares the tree with a plain sum directly at 4 operands of 19 bits.
 
 Mutant M31 is proved equivalent by the one eqy file of the project
 (``dv/unit/acc/csa_levels.eqy``), which compares the carry-save tree with the

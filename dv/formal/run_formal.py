@@ -22,6 +22,7 @@ PROOFS = [
     ("acc_early", "unbounded, 1-induction"),
     ("fsb_mapped", "unbounded, scorr and pdr"),
     ("csr_order", "unbounded, 1-induction"),
+    ("acc_csa_full", "combinational, level by level"),
     ("csr_owner", "unbounded, 1-induction"),
     ("csr_slot", "unbounded, 1-induction"),
     ("csr_urgent", "unbounded, 1-induction"),
