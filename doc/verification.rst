@@ -804,10 +804,10 @@ within the cycle. The marked commands of ``csr_order`` and ``csr_urgent`` only
 narrow the inputs, so the properties proved for any doorbell tag hold for
 them as well.
 
-On an 8-core machine under a load of 14 to 17, the fifteen proofs took 50 s
-two at a time. ``fsb_mapped`` and ``csr_order`` took 15 s, ``acc_early`` and
-``acc_csa_full`` 12 s, the other csr proofs 6 s to 8 s and each remaining
-proof 5 s or less. At a load of 8 to 10, the command and slot properties took
+On an 8-core machine under a load of 11 to 13, the fifteen proofs took 44 s
+two at a time. ``acc_early`` and ``csr_order`` took 12 s, ``fsb_mapped``
+11 s, ``acc_csa_full`` 8 s, the other csr proofs 6 s to 8 s and each
+remaining proof 5 s or less. At a load of 8 to 10, the command and slot properties took
 154 s as one job, which is why they are split.
 
 The carry-save tree is proved at the full size of ofg_acc by
