@@ -1317,6 +1317,14 @@ induction step and not as a trace from reset.
      - Carry-save tree with 4 operands of 19 bits, the acc configuration
      - Sum plus carry equals the sum of the operands modulo 2\ :sup:`19`
      - bitwuzla, combinational, complete
+   * - ``acc_csa_full``
+     - Carry-save tree with 32 operands of 22 bits, the full ofg_acc
+       configuration
+     - Every 3:2 compressor keeps the sum of its three words modulo
+       2\ :sup:`22`, words left over pass unchanged, each level reads the
+       words of the level before and the last level gives sum and carry, so
+       sum plus carry equals the sum of the operands modulo 2\ :sup:`22`
+     - bitwuzla, combinational, complete
    * - ``trg_bucket``
      - One ``ofg_trg_bucket`` behind an output stage that presents triggers,
        confirms and cancels and holds one waiting trigger, with ``reg_set``
@@ -1400,7 +1408,7 @@ induction step and not as a trace from reset.
        two in no other cycle.
      - abc scorr and pdr, unbounded
 
-``make formal`` runs the fourteen proof jobs two at a time, longest first.
+``make formal`` runs the fifteen proof jobs two at a time, longest first.
 Their run times are given in the Verification Plan, section 8.
 
 The acc proof replaces the leaf memories by read-only models whose contents
