@@ -80,7 +80,7 @@ what it needs.
 | `make model` | the four Murphi models of the bank protocol, outside CI | rumur, which `.ci/run` does not install, and a C compiler |
 | `make synth` | full-size synthesis and slow-corner timing (`SYNTH_TOP` for one unit, `OFG_PARAMS` for a reduced size), outside CI | Yosys with the slang frontend, OpenSTA, the ASAP7 platform of OpenROAD-flow-scripts under `FLOW_HOME`, and for the full design 12.7 GB free (commit b4472b2) and 30 minutes beside a layout (commit e3d2f7b) |
 | `make pnr` | the OpenROAD flow unit by unit (`PNR_UNITS`, `OFG_PARAMS`, `NUM_CORES`), outside CI | OpenROAD-flow-scripts, and per unit from 4.6 GB and 7 minutes (ofg_log) to 23.2 GB with swap (ofg_ist) and 202 minutes (ofg_mdl) |
-| `make gls` | unit netlist reset checks and top.test_smoke at gate level, outside CI | the `make synth` tools, Icarus 13, Verilator, and 5.4 GB for the smoke build, 157 minutes in all beside a layout and a CI run (commit 05b893b) |
+| `make gls` | unit netlist reset checks and top.test_smoke at gate level, outside CI | the `make synth` tools, Icarus 13, Verilator, and 5.4 GB for the smoke build, 47 minutes in all beside a layout and a full-design synthesis (commit e3d2f7b) |
 
 ## 4. Measured results
 
@@ -105,7 +105,7 @@ figures are those printed on the first.
 | CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | clean clone with an empty HOME, 553 passed, 0 failed (nine failing latency tests listed as known issues) in 41 min, test ended at 1,645 s, so both aims were missed, no run on an idle machine | 9b2d56a | `make ci` |
 | Synthesis | the full-size design synthesized and timed at 390.625 MHz | 2,836,204 cells and 280 macros, no negative setup slack, worst +279.8 ps inside a unit and +357.1 ps between units, hold +5.3 ps before layout | e3d2f7b | `make synth` |
 | Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | ofg_rx, ofg_acc, ofg_trg, ofg_log and ofg_csr pass against the per-net port budgets, see the layout table, and the other five units have not been laid out against them, so the target is missed so far | per unit | `make pnr` |
-| Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | all ten unit reset checks passed (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passed with nine unit netlists and ofg_cmp as RTL, before the RTL changes since 89b1bb3, which have not been simulated at gate level; the full netlist has not been simulated (gls::cmp_full_size) | 05b893b | `make gls` |
+| Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | all ten unit reset checks passed (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passed with nine unit netlists and ofg_cmp as RTL; the full netlist has not been simulated (gls::cmp_full_size) | e3d2f7b | `make gls` |
 
 Synthesis, the layout settings and gate-level simulation are described,
 with the synthesis figures of every unit, in the Implementation Notes,
