@@ -32,12 +32,16 @@ IMAGE_BASE = 0x4_8000_0000
 IMAGE_STRIDE = 0x20_0000
 HOST_MEMORY = 1 << 40
 WATCHDOG_CYCLES = int(os.environ.get("OFG_WATCHDOG", "60000"))
+DRAIN_LIMIT = 20_000
 STATUS_BATCH = 12
 STATS_NAMES = ("frames", "bad_fcs", "error_char", "length", "header", "filtered",
                "admit_drop", "admitted", "msg8", "msg9", "msg10", "msg11", "msg12",
                "msg13", "msg14", "msg15", "trigger_sent", "halted", "disabled",
                "no_group_token", "no_global_token", "output_busy", "table_full",
                "cancel_sent")
+DRAIN_COUNTERS = (p.OFG_STAT_FRAME, p.OFG_STAT_ADMIT_DROP, p.OFG_STAT_ADMITTED,
+                  p.OFG_STAT_FRAMED, p.OFG_STAT_MSG_STARTED, p.OFG_STAT_RETIRED,
+                  p.OFG_STAT_LOG_WRITTEN, p.OFG_STAT_LOG_ERROR)
 
 
 def tod_at(cycle):
@@ -403,12 +407,67 @@ class Testbench:
             await ClockCycles(self.dut.clk, 16)
         await ClockCycles(self.dut.clk, extra)
 
-    async def drain(self, cycles=400):
+    async def placement(self):
+        """Counters and log state that show where the messages sent have gone."""
+        values = {}
+        for index in DRAIN_COUNTERS:
+            values[index], _resp = await self.read(p.OFG_REG_STATS + 4 * index)
+        log_status, _resp = await self.read(p.OFG_REG_LOG_STATUS)
+        values["log_busy"] = log_status & 1
+        return values
+
+    def unplaced(self, now, before):
+        """Why some message sent is not yet accounted for, or None once all are."""
+        if now[p.OFG_STAT_ADMITTED] != now[p.OFG_STAT_FRAMED]:
+            return (f"{now[p.OFG_STAT_ADMITTED]} datagrams admitted and "
+                    f"{now[p.OFG_STAT_FRAMED]} framed")
+        if now[p.OFG_STAT_MSG_STARTED] != now[p.OFG_STAT_RETIRED]:
+            return (f"{now[p.OFG_STAT_MSG_STARTED]} messages started and "
+                    f"{now[p.OFG_STAT_RETIRED]} retired")
+
+        # A busy log that wrote nothing and took no error response for a whole
+        # window is held by the host memory, and waiting longer does not help.
+        if now["log_busy"]:
+            progress = (p.OFG_STAT_LOG_WRITTEN, p.OFG_STAT_LOG_ERROR)
+            if before is None or any(now[index] != before[index] for index in progress):
+                return "log records still queued or waiting for their write response"
+
+        # The model gives the exact message count unless admission dropped a
+        # datagram or the test does not hold the design to the model's counters.
+        if self.count_check and now[p.OFG_STAT_ADMIT_DROP] == 0:
+            expected = len(self.board.order)
+            if now[p.OFG_STAT_RETIRED] < expected:
+                return f"{now[p.OFG_STAT_RETIRED]} of {expected} messages retired"
+            return None
+        if now[p.OFG_STAT_FRAME] < len(self.board.frames):
+            return f"{now[p.OFG_STAT_FRAME]} of {len(self.board.frames)} frames counted"
+        if now != before:
+            return "receive and retire counters still moving"
+        return None
+
+    async def drain(self, cycles=400, limit=DRAIN_LIMIT):
+        """Wait until every message sent is retired, the log has written or
+        dropped its records unless the host memory holds them, and the stream
+        has been quiet for cycles."""
         await self.traffic_idle(cycles)
-        previous = -1
-        while len(self.records) != previous:
-            previous = len(self.records)
-            await ClockCycles(self.dut.clk, cycles)
+        start = self.cycle
+        before = None
+        quiet_from = None
+        while True:
+            window = self.cycle
+            now = await self.placement()
+            reason = self.unplaced(now, before)
+            before = now
+            if reason is None and quiet_from == len(self.records):
+                return
+            if self.cycle - start > limit:
+                reason = reason or f"stream records still leaving ({len(self.records)} so far)"
+                raise AssertionError(f"drain: not finished {limit} cycles after the receive "
+                                     f"side went idle: {reason}")
+
+            # the register reads are part of the stream window
+            quiet_from = len(self.records) if reason is None else None
+            await ClockCycles(self.dut.clk, max(1, cycles - (self.cycle - window)))
 
     # ========================================================================
     # Setups shared by tests
