@@ -628,7 +628,7 @@ were written and not yet freed.
 ==========
 
 The figures in the table were measured by ``make coverage`` inside a
-clean-clone run of ``.ci/run`` on commit 9b2d56a, over every suite (443
+clean-clone run of ``.ci/run`` on commit 8822073, over every suite (467
 tests, of which the nine latency tests listed as known issues failed) on
 Verilator 5.052. Every unit meets 90 % of lines and branches, and all 52
 cover points were hit.
@@ -650,7 +650,7 @@ cover points were hit.
      - 100.0 % (19 of 19)
    * - csr
      - 100.0 % (301 of 301)
-     - 99.3 % (134 of 135)
+     - 100.0 % (135 of 135)
    * - fsb
      - 98.6 % (364 of 369)
      - 98.6 % (144 of 146)
@@ -683,7 +683,6 @@ neither toggle nor expression coverage was collected, so logic written as
 ``?:`` operators and through the cover points. The largest remaining gaps are
 these:
 
-* csr: a response held by ``bready`` or ``rready``.
 * msg: a message record made at the last word of a frame while the record
   slot is busy, and a record that fires while an end is still pending to ist,
   whose control and data registers each count as lines.
@@ -691,10 +690,10 @@ these:
 * cmp: a constant function of the resolve stage that runs only at
   elaboration, and a profile write offered twice in a row.
 
-The coverage run took 29 minutes of the CI run, whose wall time of 41 minutes
-included the layout of ofg_trg and test builds on the same 8-core machine. Its
-compiler objects came from the cache of earlier runs on that machine, which
-``.ci/run`` keeps outside HOME.
+The coverage run took 35 minutes of the CI run, whose wall time of 39 minutes
+included the layouts of ofg_mdl and ofg_ist and test builds on the same
+8-core machine. Its compiler objects came from the cache of earlier runs on
+that machine, which ``.ci/run`` keeps outside HOME.
 
 8. Formal proofs
 ================
