@@ -94,7 +94,7 @@ figures are those printed on the first.
 | Latency, up to 32 trees | 16 cycles, when no feature drives more than 512 nodes | missed: worst 19 on 16 and 32 trees for isolated messages at the node limit, 20 on 32 trees for 32- to 60-byte messages back to back, and 18 on every message when four derived features of 504 nodes follow a key in the type byte's data item (32 trees); messages shorter than 32 bytes back to back miss further (design::latency_short_messages) | b368d2f | `make test` (top.test_latency_limit, top.test_latency) |
 | Latency, 64 or 128 trees | 20 cycles, when no feature drives more than 512 nodes | missed: worst 21 on 128 trees and 19 on 64 trees for isolated messages at the node limit, 23 on 128 trees and 21 on 64 trees for 32- to 60-byte messages back to back; messages shorter than 32 bytes back to back miss further (design::latency_short_messages) | b368d2f | `make test` (top.test_latency_limit, top.test_latency) |
 | Throughput | full line rate of 32-byte messages in maximum-size datagrams under the largest profile, no drops | 4.55 to 4.56 cycles per message decided against 4.58 arriving, no datagram dropped, all four line-rate profiles | d28eaa2, passed on 8822073 | `make test` (top.test_throughput) |
-| Swap safety | 1,000 commits under full load, no message under mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages, every trigger's epoch and score from the model under its bank, no datagram dropped, in 3 min 35 s | 9b2d56a | `make swap` (top.test_swap_safety) |
+| Swap safety | 1,000 commits under full load, no message under mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages, every trigger's epoch and score from the model under its bank, no datagram dropped, in 3 min 51 s | 8822073 | `make swap` (top.test_swap_safety) |
 | Exactness | every score bit-exact against the model | bit-exact for all four shapes, and the model's scores equal those of onnxruntime's tree-ensemble regressor | 8822073 | `make test` (top.test_eval_scores, top.test_smoke, model.test_onnx) |
 | Regulation | at most σ + ρt triggers in any t cycles over the regulator sweep | every setting of the sweep within its bound, with `tready` free and held low about a third of the cycles | 8822073 | `make test` (top.test_regulators) |
 | Coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every unit met over 467 tests, lines 97.9% (trg) to 100%, branches 96.7% (msg) to 100%, 52 of 52 cover points of the Verification Plan, section 6 (Cover points) | 8822073 | `make coverage` |
