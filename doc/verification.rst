@@ -814,14 +814,29 @@ The carry-save tree is proved at the full size of ofg_acc by
 sum + carry with a plain sum of 32 operands did not finish (bitwuzla ran past
 240 s, ABC ``&cec``, ``iprove`` and ``dprove`` past 150 s each). The harness
 asserts that every compressor keeps the sum of its three words modulo
-2\ :sup:`22`, that the words left over pass unchanged, that each level reads
-the words of the level before it and the first level reads the operands, and
-that sum and carry are the two words of the last level. Elaboration fails
-unless every level is as wide as its compressors and passed words. The
-compressors and passed words take each word into and out of a level once, so
-every level keeps the sum of its words, and by induction over the levels
-sum + carry equals the sum of the operands modulo 2\ :sup:`22`. ``acc_csa``
-compares the tree with a plain sum directly at 4 operands of 19 bits.
+2\ :sup:`22`, and keeps it with no wrap at 24 bits whenever the three words
+add to less than 2\ :sup:`22`. It also asserts that the words left over pass
+unchanged, that each level reads the words of the level before it and the
+first level reads the operands, and that sum and carry are the two words of
+the last level. Elaboration fails unless every level is as wide as its
+compressors and passed words. The compressors and passed words take each word
+into and out of a level once, so every level keeps the sum of its words, and
+by induction over the levels sum + carry equals the sum of the operands modulo
+2\ :sup:`22`.
+
+The same job instantiates ofg_acc_bound at 32 exits and asserts that every
+operand of its two trees is below 2\ :sup:`16` and that sum and carry reach
+its adders zero-extended to 26 bits. Elaboration fails unless those trees
+have the 32 operands of 22 bits of the proved tree and 32 operands below
+2\ :sup:`16` add to less than 2\ :sup:`22` (at most 2\ :sup:`21` − 32).
+The words of every level are unsigned and add to the operand total, so no
+compressor receives three words that reach 2\ :sup:`22` and each one is
+exact. By the same induction, sum + carry equals the operand total with no
+wrap, and so does their sum in ofg_acc_bound. ``acc_csa`` compares the tree
+with a plain sum directly at 4 operands of 19 bits, modulo 2\ :sup:`19` and,
+when the operands add to less than 2\ :sup:`19`, with no wrap at 21 bits.
+That second check is what allows ``acc_early`` to replace the tree by a plain
+adder, because its operands are also 16-bit distances padded with zeros.
 
 Mutant M31 is proved equivalent by the one eqy file of the project
 (``dv/unit/acc/csa_levels.eqy``), which compares the carry-save tree with the
