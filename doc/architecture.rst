@@ -1323,7 +1323,10 @@ induction step and not as a trace from reset.
      - Every 3:2 compressor keeps the sum of its three words modulo
        2\ :sup:`22`, words left over pass unchanged, each level reads the
        words of the level before and the last level gives sum and carry, so
-       sum plus carry equals the sum of the operands modulo 2\ :sup:`22`
+       sum plus carry equals the sum of the operands modulo 2\ :sup:`22`.
+       Each compressor is exact while its words add to less than
+       2\ :sup:`22`, and the operands of ofg_acc_bound stay below
+       2\ :sup:`16`, so the sum has no wrap.
      - bitwuzla, combinational, complete
    * - ``trg_bucket``
      - One ``ofg_trg_bucket`` behind an output stage that presents triggers,
