@@ -726,7 +726,8 @@ which closes the command proofs of ofg_csr where yices and boolector ran past
      - Unbounded, 1-induction
    * - ``acc_csa_full``
      - Carry-save tree of ofg_acc at its full 32 operands of 22 bits, each
-       compressor, passed word and link between levels
+       compressor, passed word and link between levels, and the operand
+       bound and extensions of ofg_acc_bound
      - Combinational, level by level
    * - ``csr_owner``
      - Owner of the descriptor slot of each queued command of ofg_csr, and
@@ -803,11 +804,11 @@ within the cycle. The marked commands of ``csr_order`` and ``csr_urgent`` only
 narrow the inputs, so the properties proved for any doorbell tag hold for
 them as well.
 
-On an 8-core machine under a load of 11 to 13, the fifteen proofs took 44 s
-two at a time. ``acc_early`` and ``csr_order`` took 12 s, ``fsb_mapped``
-11 s, ``acc_csa_full`` 8 s, the other csr proofs 6 s to 8 s and each
-remaining proof 5 s or less. At a load of 8 to 10, the command and slot properties took
-154 s as one job, which is why they are split.
+On an 8-core machine beside a layout run, the fifteen proofs of commit
+49a7eeb took 40 s two at a time. ``acc_early`` and ``csr_order`` took 11 s,
+``fsb_mapped`` 9 s, the other csr proofs 6 s to 9 s, ``acc_csa_full`` 6 s and
+each remaining proof 5 s or less. At a load of 8 to 10, the command and slot
+properties took 154 s as one job, which is why they are split.
 
 The carry-save tree is proved at the full size of ofg_acc by
 ``acc_csa_full``, one 3:2 compressor at a time, because a direct comparison of
