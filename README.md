@@ -80,7 +80,7 @@ what it needs.
 | `make swap` | top.test_swap_safety with 1,000 commits (`make test` runs 40), outside CI | as `make test` |
 | `make model` | the four Murphi models of the bank protocol, outside CI | rumur, which `.ci/run` does not install, and a C compiler |
 | `make synth` | full-size synthesis and slow-corner timing (`SYNTH_TOP` for one unit, `OFG_PARAMS` for a reduced size), outside CI | Yosys with the slang frontend, OpenSTA, the ASAP7 platform of OpenROAD-flow-scripts under `FLOW_HOME`, and for the full design 12.7 GB free (commit b4472b2) and 30 minutes beside a layout (commit e3d2f7b) |
-| `make pnr` | the OpenROAD flow unit by unit (`PNR_UNITS`, `OFG_PARAMS`, `NUM_CORES`), outside CI | OpenROAD-flow-scripts, and per unit from 4.6 GB and 7 minutes (ofg_log) to 23.2 GB with swap and 156 minutes (ofg_ist, commit b4472b2) |
+| `make pnr` | the OpenROAD flow unit by unit (`PNR_UNITS`, `OFG_PARAMS`, `NUM_CORES`), outside CI | OpenROAD-flow-scripts, and per unit from 4.6 GB and 7 minutes (ofg_log) to 23.2 GB with swap and 108 minutes (ofg_ist, commit 8822073) |
 | `make gls` | unit netlist reset checks and top.test_smoke at gate level, outside CI | the `make synth` tools, Icarus 13, Verilator, and 5.4 GB for the smoke build, 47 minutes in all beside a layout and a full-design synthesis (commit e3d2f7b) |
 
 ## 4. Measured results
@@ -105,7 +105,7 @@ figures are those printed on the first.
 | Bank protocol models | each model within five minutes, what it leaves out stated | four models pass, the largest 3,470,816 states in 166 s, their checks and omissions in the Interface Specification, section 11.5 (Protocol check) | b4472b2 | `make model` |
 | CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | clean clone with an empty HOME, 578 passed, 0 failed (nine failing latency tests listed as known issues) in 39 min beside two layouts, lint ended at 130 s, elab at 210 s and test at 1,708 s, so both aims were missed there; the CI run at the landing of commit e3d2f7b took 1,048 s in all | 8822073 | `make ci` |
 | Synthesis | the full-size design synthesized and timed at 390.625 MHz | 2,836,204 cells and 280 macros, no negative setup slack, worst +279.8 ps inside a unit and +357.1 ps between units, hold +5.3 ps before layout | e3d2f7b | `make synth` |
-| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | ofg_rx, ofg_acc, ofg_trg, ofg_log, ofg_mdl and ofg_csr pass against the per-net port budgets, see the layout table, and ofg_msg, ofg_ist, ofg_fsb and ofg_cmp have not been laid out against them, so the target is missed so far | per unit | `make pnr` |
+| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | ofg_rx, ofg_acc, ofg_trg, ofg_log, ofg_mdl and ofg_csr pass against the per-net port budgets, see the layout table, ofg_ist misses WC setup by 2.0 ps at one output, and ofg_msg, ofg_fsb and ofg_cmp have not been laid out against them, so the target is missed so far | per unit | `make pnr` |
 | Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | all ten unit reset checks passed (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passed with nine unit netlists and ofg_cmp as RTL; the full netlist has not been simulated (gls::cmp_full_size) | e3d2f7b | `make gls` |
 
 Synthesis, the layout settings and gate-level simulation are described,
@@ -126,7 +126,7 @@ figures. The last column names the earlier layout of each unit against
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | ofg_rx | full | 1b4b1b1 | b368d2f | 7,759 | 0 | 0 | +11.4 / +20.9 ps | +161.7 / +18.8 ps | pass | 4e2b4e9, RTL changed since |
 | ofg_msg | `LANDINGS 1 TYPES 2` | | | | | | | | not laid out | none |
-| ofg_ist | full | | | | | | | | not laid out again | b4472b2, RTL changed since |
+| ofg_ist | full | 8822073 | 8822073 | 60,557 | 0 | 0 | −2.0 / +31.7 ps | +127.9 / +20.4 ps | missed WC setup (pnr::ofg_ist) | b4472b2, RTL changed since |
 | ofg_fsb | full | | | | | | | | not laid out again | 456b5d0 missed, RTL changed since |
 | ofg_cmp | `GROUPS 1 LANES 4` | | | | | | | | not laid out again | 9e4ce64 stopped in detailed routing |
 | ofg_acc | full | 9404cdd | 9404cdd | 21,834 | 0 | 0 | +13.6 / +53.4 ps | +151.7 / +33.6 ps | pass | 97868bf, RTL changed since |
