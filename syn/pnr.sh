@@ -110,6 +110,13 @@ declare -A hold_margin=(
   [ofg_trg]=40
 )
 
+# The routed path of ofg_ist to ist_fsb_map_enable missed setup by 2 ps on
+# commit 8822073. Repair stops at zero slack, so ofg_ist gets a 20 ps margin
+# for the wires of detailed routing, as hold has everywhere.
+declare -A setup_margin=(
+  [ofg_ist]=20
+)
+
 # Global routing fills each layer to about 45% of its derated capacity. M2 and
 # M3 of ofg_cmp are derated to 50% and 40%, which cuts their demand per um2 by
 # 27% and 15% and moves it to M4 and M5.
@@ -143,6 +150,9 @@ flow() {
   fi
   if [[ -n ${hold_margin[$1]:-} ]]; then
     settings+=("HOLD_SLACK_MARGIN=${hold_margin[$1]}")
+  fi
+  if [[ -n ${setup_margin[$1]:-} ]]; then
+    settings+=("SETUP_SLACK_MARGIN=${setup_margin[$1]}")
   fi
   if [[ -n ${global_route_layers[$1]:-} ]]; then
     settings+=("FASTROUTE_TCL=${global_route_layers[$1]}")
