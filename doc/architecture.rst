@@ -242,7 +242,7 @@ is one cycle wide and feeds the counter given with it.
      - 44
 
 The item latency, the effect of a stall and the time the FIFO needs to drain
-again at line rate are given in the interface specification (section 4.5).
+again at line rate are given in the Interface Specification, section 4.5.
 
 2.2 Messages and features (ofg_msg)
 -----------------------------------
@@ -257,7 +257,7 @@ the feed header, the length prefixes and the type byte. It makes at most one
 message record per cycle and stays on a word while a further prefix lies
 wholly inside it. A record starts in the next cycle: it allocates a context in
 fsb and takes the bank and epoch from mdl, and by then every message check of
-the interface specification is decided.
+the Interface Specification is decided.
 
 Each type's template is held as a landing list written at load. Fields that
 land or carry a role fill the list from entry 0 in template order, constants
@@ -719,7 +719,7 @@ decision and score, but not the exit cycle itself, in which fsb relies on
 
 trg holds the 65 regulators, the output stage with one waiting-trigger
 register, and the 64-entry outstanding table. Admission, token take and table
-fetch follow section 7 of the interface specification. A decision beat from
+fetch follow the Interface Specification, section 7. A decision beat from
 fsb is admitted and its record registered in the cycle it arrives. The output
 stage counts as free when its record completes its handshake in the same
 cycle, so triggers can leave back to back.
@@ -1164,7 +1164,7 @@ line rate, and the last is the wait for the key lookup.
    * - Data item window
      - 0 or 1
      - A data item is presented only when its 8-byte window of payload
-       closes (interface specification, section 4.5). A field whose last
+       closes (Interface Specification, section 4.5). A field whose last
        byte arrives a word before its window closes is presented with the
        next word, so its field select is in cycle 2.
    * - First landing beat
@@ -1219,8 +1219,8 @@ and feeds four derived features of 504 nodes each, so that their beat covers
 all 126 records of every group. The key lands in cycle 5, the derived beat in
 cycle 8, the last of four records per lane is compared in cycle 12, and
 ``tvalid`` rises in cycle 18, two cycles over the 16-cycle target for up to
-32 trees. The measured figures are given in the README with the test that
-measured them.
+32 trees. ``top.test_latency_limit`` measures this case (Verification Plan,
+section 12.2).
 
 4.2 Throughput
 --------------
@@ -1279,14 +1279,14 @@ The table lists the memories of the design.
 6. Formal proofs
 ================
 
-The proofs run under SymbiYosys from ``make formal`` at small sizes. Each
-proof reads the unit's RTL and a harness from ``dv/formal`` that drives the
-unit's inputs within the protocol of its neighbours, and the acc proof also
-reads the unit's bound checker with its immediate assertions. Every property
-proved also holds as a concurrent assertion in the unit's checker, which runs
-in the Verilator tests. There are two exceptions. ``fsb_mapped`` compares the
-design with a mutant, and the invariants that close the acc and csr
-inductions are stated on internal registers. Neither has a counterpart in
+The proofs run under SymbiYosys from ``make formal``, most of them at small
+sizes. Each proof reads the unit's RTL and a harness from ``dv/formal`` that
+drives the unit's inputs within the protocol of its neighbours, and the acc
+proof also reads the unit's bound checker with its immediate assertions. Every
+property proved also holds as a concurrent assertion in the unit's checker,
+which runs in the Verilator tests. There are two exceptions. ``fsb_mapped``
+compares the design with a mutant, and the invariants that close the acc and
+csr inductions are stated on internal registers. Neither has a counterpart in
 simulation.
 
 The table lists the proofs, their configuration and what the engine
@@ -1450,5 +1450,5 @@ start at zero in both copies, so the payload outputs agree before their
 first write. abc ``scorr`` merges the registers that are equal in both
 copies before pdr runs.
 
-One part is not proved at full size. The carry-save tree at 32 operands
-does not finish within 200 s.
+A direct comparison of the full carry-save tree with a plain sum of
+32 operands does not finish, so ``acc_csa_full`` proves it level by level.
