@@ -380,7 +380,7 @@ the measured line rate includes the split.
        group for each of the two landing ports (4,096), and 512 lanes that
        each apply one result per cycle. A value select in every lane over
        every queued value needs 1,040,384 two-input select cells of 16 bits
-       against 458,752 for the built selects (microarchitecture, section
+       against 458,752 for the built selects (Microarchitecture, section
        2.5). The node records stay in flops because every record is read in
        every cycle.
      - ``make synth`` on commit 26fe47d: ofg_cmp 2,463,218 cells and
@@ -434,7 +434,7 @@ status of its own frame, and the resume test must check that it does.
        rises in the cycle of the ``eng_halt`` doorbell write. The confirm
        completes there, the waiting register loads the output stage, and the
        trigger is presented in the halt's first cycle and later cancelled.
-       The interface specification withdraws every trigger that waits when
+       The Interface Specification withdraws every trigger that waits when
        the halt acts, which is the doorbell write. A decision admitted into
        the waiting register in the doorbell-write cycle is the reverse case.
        The architecture withdraws it, but it did not wait when the halt acted
@@ -446,15 +446,15 @@ status of its own frame, and the resume test must check that it does.
        every trigger by where it stands in the halt's first cycle, the first
        with ``s_axil_bvalid`` high. A trigger presented then has left and
        gets a cancel, and one waiting then is withdrawn, also when it was
-       admitted in the cycle of the write. Section 12 gives both handshake
-       cycles.
+       admitted in the cycle of the write. The Interface Specification,
+       section 12, gives both handshake cycles.
      - ``top.test_spec_halt``, with ``tready`` rising in the doorbell-write
        cycle and an admission into the waiting register in that cycle.
    * - 25
      - A trigger is presented with ``tready`` low before the halt, and
        ``tready`` stays low until ten cycles after it. The trigger must stay
        presented, because a presented record is never withdrawn, yet the
-       interface specification says that from the halt's second cycle no
+       Interface Specification says that from the halt's second cycle no
        trigger record is presented. A decision admitted in the doorbell-write
        cycle and presented in the halt's first cycle does the same. A checker
        assertion written from that sentence fires in every such case, and a
@@ -467,7 +467,7 @@ status of its own frame, and the resume test must check that it does.
        passing with the assertion on trigger presentation while halted
    * - 26
      - The withdrawn trigger was admitted, so it is a trigger in the terms of
-       the interface specification (section 7.2), while section 7.4 gives
+       the Interface Specification, section 7.2, while section 7.4 gives
        every trigger exactly one confirm or cancel. A scoreboard or checker
        that pairs records with admissions reports one trigger without its
        confirm or cancel after every withdrawal.
@@ -481,9 +481,9 @@ status of its own frame, and the resume test must check that it does.
      - The halt's first cycle refuses a decision as halted, and decisions
        offered in each of the next five cycles are refused the same way. The
        withdrawal reaches counter 17 only in the cycle after the last of
-       them, later than the four-cycle rule of section 8.1 allows when it is
-       measured from the halt's first cycle. The specification gives no
-       bound. It also does not say whether a cycle that refuses a decision
+       them, later than the four-cycle rule of the Interface Specification,
+       section 8.1, allows when it is measured from the halt's first cycle.
+       The specification gives no bound. It also does not say whether a cycle that refuses a decision
        for another reason, such as no group token right after
        ``eng_resume``, counts as a cycle that refuses none.
      - Low
@@ -610,11 +610,11 @@ findings are listed in the table, numbered after those of section 7.
      - Every net between units has one budget, the time at which it reaches
        the receiver, which takes it as its input delay while the driver
        delivers it one 320 ps route earlier. The budgets come from unit
-       synthesis timed alone by OpenSTA with a 15 % layout margin, and a
-       pass-through net carries its input's budget plus the unit's delay and
-       a route (Implementation Notes, section 1). Three chains across three
-       or four units still leave their receiver less than 480 ps, one of them
-       past the end of the cycle, and no RTL change has been made for them.
+       synthesis timed alone by OpenSTA with a layout margin of 15 % and
+       60 ps, and a pass-through net carries its input's budget plus the
+       unit's delay and a route (Implementation Notes, section 1). Five nets
+       still reach their receiver later than 2,080 ps, which leaves it less
+       than 480 ps, and no RTL change has been made for them.
      - ``syn/port_budgets.py`` on the unit netlists, which reports every net
        that reaches its receiver after 2,080 ps, and ``make pnr``, which
        times every unit layout against the generated budgets. The chains are
