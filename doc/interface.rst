@@ -348,8 +348,8 @@ the result to the range -32768 to 32767.
 The receive front end passes every admitted datagram to the message framer as
 a stream of items: one start item, one data item for each 8 bytes of UDP
 payload and one end item. The items and their handshake are described in the
-microarchitecture document (section 2.1). Items of a datagram are never
-dropped once it is admitted, and they leave in the order of arrival.
+Microarchitecture, section 2.1. Items of a datagram are never dropped once it
+is admitted, and they leave in the order of arrival.
 
 In this section an XGMII word is in cycle t when it is sampled at the rising
 edge that ends cycle t. The unstalled cycle of an item is the cycle in which
@@ -1001,9 +1001,10 @@ key always counts, because a buy or sell is admitted only once its lookup has
 returned (section 7.2).
 
 The latency target is given in the table. It applies while no feature drives
-more than 512 nodes, messages arrive no faster than back-to-back 32-byte
-messages, and the output stage is free. Profiles close to that node limit can
-miss it, and the Verification Plan, section 12, lists the cases measured.
+more than 512 nodes, and it assumes a free output stage, because a record held
+by ``m_axis_tready`` holds every trigger behind it. Messages shorter than
+32 bytes back to back and profiles close to the node limit miss the target,
+and the Verification Plan, section 12, lists the cases measured.
 
 .. list-table::
    :header-rows: 1
@@ -2224,7 +2225,7 @@ always reaches mdl under traffic that never stops. They leave out the
 traffic and read errors, the evaluation itself (a score matches or not), the
 cycle of the status word after the last comparison, halt and reset.
 
-The rules drafts that failed are the directed tests of the verification plan:
+The rules drafts that failed are directed tests (Verification Plan, section 4):
 a canary status written before a later vector returned (a load then overwrote
 a bank in use), a frame start that did not abandon the vector, an abandoned
 vector counted as done, and a canary accepted while a switch was armed (the
