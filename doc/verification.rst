@@ -222,11 +222,12 @@ The ist move and edit tests gave the same command-to-status times with the
 wait for owed beats and updates as without it.
 
 The bound of 40 cycles for a move at the pace of 32-byte messages is derived
-in the specification from the per-message map reads and issue slots, for the
-steady state, and is not proved. ``ist.test_ist::test_move_lookups_line_rate``
-requires the status of such a move within 48 cycles of the command, which
-allows the edit's own read and up to one message time before the move's first
-read. ``top.test_ist_move::test_moving_key_at_line_rate`` runs a move under
+in the Interface Specification, section 5.1, from the per-message map reads
+and issue slots, for the steady state, and is not proved.
+``ist.test_ist::test_move_lookups_line_rate`` requires the status of such a
+move within 48 cycles of the command, which allows the edit's own read and up
+to one message time before the move's first read.
+``top.test_ist_move::test_moving_key_at_line_rate`` runs a move under
 back-to-back datagrams and checks the map results and records, but not the
 bound. ``top.test_move_bound`` rings moves into maximum-size datagrams of
 32-byte messages and requires each status word, from the doorbell's
