@@ -51,6 +51,32 @@
 #define OFG_VLAN_RESET           0x00000003U
 #define OFG_TYPE_OFF_MAX         15U
 
+/* register fields */
+#define OFG_ENGINE_HALTED_BIT    0U
+#define OFG_ENGINE_VALID_BIT     1U
+#define OFG_ENGINE_BANK_BIT      2U
+#define OFG_ENGINE_ARMED_BIT     3U
+#define OFG_ENGINE_EPOCH_LSB     16U
+#define OFG_BANKS_BANK_SHIFT     8U
+#define OFG_BANKS_CLEAN_BIT      0U
+#define OFG_BANKS_CANARY_OK_BIT  1U
+#define OFG_BANKS_ACTIVE_BIT     2U
+#define OFG_BANKS_DRAINING_BIT   3U
+#define OFG_BANKS_LOADING_BIT    4U
+#define OFG_BANKS_PREVIOUS_BIT   5U
+#define OFG_BANKS_CANARY_RUN_BIT 6U
+#define OFG_CANARY_MISMATCH_BIT  31U
+#define OFG_CREDIT_COUNT_MASK    0x1FU
+#define OFG_CREDIT_REFUSED_BIT   8U
+#define OFG_FEED_HDR_LEN_LSB     0U
+#define OFG_FEED_SEQ_OFF_LSB     8U
+#define OFG_FEED_SEQ_WIDTH_LSB   16U
+#define OFG_FEED_TYPE_OFF_LSB    24U
+#define OFG_VLAN_UNTAGGED_BIT    0U
+#define OFG_VLAN_TAGGED_BIT      1U
+#define OFG_VLAN_MATCH_BIT       2U
+#define OFG_VLAN_VID_LSB         16U
+
 /* interrupt causes */
 #define OFG_IRQ_CAUSES           7U
 #define OFG_IRQ_STATUS           0U
@@ -85,6 +111,14 @@
 #define OFG_OP_ENG_HALT          8U
 #define OFG_OP_ENG_RESUME        9U
 
+/* Command descriptor, words 1 and 2 */
+#define OFG_DESC2_SLOT_LSB       0U
+#define OFG_DESC2_GROUP_LSB      16U
+#define OFG_DESC2_SIGMA_LSB      0U
+#define OFG_DESC2_NUM_LSB        8U
+#define OFG_DESC2_DEN_LSB        16U
+#define OFG_REGULATOR_GLOBAL     64U
+
 /* Status word */
 #define OFG_STS_VALID_BIT        31U
 #define OFG_STS_OP_LSB           24U
@@ -96,6 +130,8 @@
 #define OFG_ST_BAD_OPCODE        0x02U
 #define OFG_ST_BAD_ARG           0x03U
 #define OFG_ST_UNSUPPORTED       0x04U
+#define OFG_ST_LOAD_FIRST        0x10U
+#define OFG_ST_LOAD_LAST         0x1FU
 #define OFG_ST_NOT_CLEAN         0x20U
 #define OFG_ST_NO_CANARY         0x21U
 #define OFG_ST_SUPERSEDED        0x22U
