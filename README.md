@@ -92,7 +92,7 @@ figures are those printed on the first.
 
 | Target | Requirement | Measured | Commit | Make target |
 | --- | --- | --- | --- | --- |
-| Latency, up to 32 trees | 16 cycles, when no feature drives more than 512 nodes | missed at the node limit: worst 19 cycles on 16 and 32 trees for isolated messages and 20 on 32 trees for 32- to 60-byte messages back to back; messages shorter than 32 bytes back to back miss further (design::latency_short_messages) | b368d2f | `make test` (top.test_latency_limit, top.test_latency) |
+| Latency, up to 32 trees | 16 cycles, when no feature drives more than 512 nodes | missed at the node limit: worst 19 cycles on 16 and 32 trees for isolated messages and 20 on 32 trees for 32- to 60-byte messages back to back, and 18 isolated and 19 back to back on 32 trees when four derived features of 504 nodes follow a key in the type byte's data item; messages shorter than 32 bytes back to back miss further (design::latency_short_messages) | b368d2f | `make test` (top.test_latency_limit, top.test_latency) |
 | Latency, 64 or 128 trees | 20 cycles, when no feature drives more than 512 nodes | missed at the node limit: worst 21 cycles on 128 trees for isolated messages, and 23 on 128 trees and 21 on 64 trees for 32- to 60-byte messages back to back; messages shorter than 32 bytes back to back miss further (design::latency_short_messages) | b368d2f | `make test` (top.test_latency_limit, top.test_latency) |
 | Throughput | full line rate of 32-byte messages in maximum-size datagrams under the largest profile, no drops | 4.55 to 4.56 cycles per message decided against 4.58 arriving, no datagram dropped, all four line-rate profiles | d28eaa2, passed on 8822073 | `make test` (top.test_throughput) |
 | Swap safety | 1,000 commits under full load, no message under mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages, every trigger's epoch and score from the model under its bank, no datagram dropped, in 3 min 51 s | 8822073 | `make swap` (top.test_swap_safety) |
@@ -103,7 +103,7 @@ figures are those printed on the first.
 | Mutants | 30 one-line faults, half in control logic, every survivor caught or proved equivalent, at most two waived | 30 rows, 16 in control and 14 in data because the row drawn in place of a data row whose line was removed came out as control, all passed, none waived, M31 proved equivalent by eqy (not run in CI) and M37 by the proof fsb_mapped | 8822073 | `make mutants` |
 | Lint and elaboration | Verilator -Wall and slang with every waiver given a reason, no unintended latch, loop, undriven or multiply driven net | passed | 8822073 | `make lint`, `make elab` |
 | Bank protocol models | each model within five minutes, what it leaves out stated | four models pass, the largest 3,470,816 states in 166 s, their checks and omissions in the Interface Specification, section 11.5 (Protocol check) | b4472b2 | `make model` |
-| CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | clean clone with an empty HOME, 578 passed, 0 failed (nine failing latency tests listed as known issues) in 39 min beside two layouts, lint ended at 130 s, elab at 210 s and test at 1,708 s, so both aims were missed there; the CI run of commit e3d2f7b took 1,048 s in all | 8822073 | `make ci` |
+| CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | clean clone with an empty HOME, 578 passed, 0 failed (nine failing latency tests listed as known issues) in 39 min beside two layouts, lint ended at 130 s, elab at 210 s and test at 1,708 s, so both aims were missed there; the CI run of commit 2065f71 took 1,489 s in all | 8822073 | `make ci` |
 | Synthesis | the full-size design synthesized and timed at 390.625 MHz | 2,836,204 cells and 280 macros, no negative setup slack, worst +279.8 ps inside a unit and +357.1 ps between units, hold +5.3 ps before layout | e3d2f7b | `make synth` |
 | Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | ofg_rx, ofg_acc, ofg_trg, ofg_log, ofg_mdl and ofg_csr pass against the per-net port budgets, see the layout table, ofg_ist misses WC setup by 2.0 ps at one output, and ofg_msg, ofg_fsb and ofg_cmp have not been laid out against them, so the target is missed so far | per unit | `make pnr` |
 | Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | all ten unit reset checks passed (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passed with nine unit netlists and ofg_cmp as RTL; the full netlist has not been simulated (gls::cmp_full_size) | e3d2f7b | `make gls` |
