@@ -59,6 +59,11 @@ from the Interface Specification. Each checks the rules of one part of it
 (receive path, instrument state, evaluation, triggers, registers, counters,
 interrupts and the log, commands and model banks) that the other tests do not
 check, with the values the specification gives at their limits.
+``top.test_spec_audit_input`` checks three receive and decision rules at the
+ports: an ``/E/`` taken as a frame byte of value 0xFE on key, type and length
+prefix bytes, a ``/S/`` in lane 0 or 4 that ends one frame and starts the next
+in the same word (Interface Specification, section 4.1), and the decision of
+a message refused at its start before its last byte arrives (section 6.3).
 ``top.test_requirements`` checks the requirements that the other modules reach
 only in part: all 16 message types in one profile, a template of 32 entries
 with 8-byte fields, a change of shape, thresholds, early flag and templates at
