@@ -169,7 +169,7 @@ queue and FIFO is empty. Registers take the reset values of section 8.
 A frame starts with ``/S/`` (0xFB) in lane 0 or lane 4, followed by six
 preamble bytes 0x55 and the SFD 0xD5, and ends with ``/T/`` (0xFD) in any
 lane. A frame is received after a gap of any length from the end character of
-the previous frame, also when its ``/S/`` directly follows that ``/T/``. A
+the previous frame, also when its ``/S/`` directly follows that ``/T/``.
 Between frames, a ``/S/`` in any other lane starts no frame, and the
 characters from it up to the next ``/S/`` in lane 0 or lane 4 are ignored and
 counted nowhere. A frame with a bad preamble is not received and gets no
