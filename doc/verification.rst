@@ -64,18 +64,38 @@ ports: an ``/E/`` taken as a frame byte of value 0xFE on key, type and length
 prefix bytes, a ``/S/`` in lane 0 or 4 that ends one frame and starts the next
 in the same word (Interface Specification, section 4.1), and the decision of
 a message refused at its start before its last byte arrives (section 6.3).
-``top.test_requirements`` checks the requirements that the other modules reach
-only in part: all 16 message types in one profile, a template of 32 entries
-with 8-byte fields, a change of shape, thresholds, early flag and templates at
-a commit under traffic, all eight GROUP registers and a new UDP_PORT, all 64
-group regulators with the global one and a change of group, and ``tod_ns``
-with its upper bits set. The top-level build makes only the ports of
-``ofg_top`` visible to the tests.
+Two modules check the requirements that the other modules reach only in
+part. They are listed in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Requirements checked
+   * - ``top.test_requirements``
+     - All 16 message types in one profile, a template of 32 entries with
+       8-byte fields, a change of shape, thresholds, early flag and templates
+       at a commit under traffic, all eight GROUP registers and a new
+       UDP_PORT, all 64 group regulators with the global one and a change of
+       group, and ``tod_ns`` with its upper bits set
+   * - ``top.test_requirements_trace``
+     - The host commands with the argument values of the requirements (a
+       load of 98,304 bytes refused with 0x11, a canary of 256 vectors, a
+       commit at sequence 88412730, σ = 8 and ρ = 8/40 under a burst), the
+       ten settings of the regulator sweep on the global regulator, a key
+       map with all 8,192 entries in use and a ninth key of one bucket pair
+       refused, and trigger cycles and stall counters unchanged while log
+       records are dropped for a full ring or a full record FIFO
+
+The top-level build makes only the ports of ``ofg_top`` visible to the tests.
 
 The cycle figures of the specification for field, constant and derived
 feature landing, tree exits, trigger offer and admission, the outstanding
 table, the STATUS read and a canary abandoned after a read error were written
-from the RTL. ``top.test_port_timing`` checks each of them at the ports.
+from the RTL, and the status word edges of an idle block and the cycle at
+which ``reg_set`` takes effect from runs of the design. Their tests therefore
+check the design against its own figures. ``top.test_port_timing`` checks each of them at the ports.
 Trigger latency and the admission cycle are measured as section 12 describes,
 and the receive checks at the ends of their ranges as section 13 describes.
 
