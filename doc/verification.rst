@@ -83,7 +83,7 @@ part. They are listed in the table.
      - The host commands with the argument values of the requirements (a
        load of 98,304 bytes refused with 0x11, a canary of 256 vectors, a
        commit at sequence 88412730, σ = 8 and ρ = 8/40 under a burst), the
-       ten settings of the regulator sweep on the global regulator, a key
+       32 settings of the regulator sweep (every σ from 1 to 16 at both rates) on the global regulator, a key
        map with all 8,192 entries in use and a ninth key of one bucket pair
        refused, and trigger cycles and stall counters unchanged while log
        records are dropped for a full ring or a full record FIFO

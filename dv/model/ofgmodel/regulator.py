@@ -3,6 +3,11 @@
 # (sigma, rho) token buckets and the stream bound
 # ============================================================================
 
+# Regulator sweep of the requirements as (sigma, num, den): every sigma from 1
+# to 16 at rho = 0.2 (1/5 to 16/80) and at rho = 0.5 (1/2 to 16/32)
+SWEEP = ([(sigma, sigma, 5 * sigma) for sigma in range(1, 17)] +
+         [(sigma, sigma, 2 * sigma) for sigma in range(1, 17)])
+
 
 class TokenBucket:
     """Cycle model of one regulator.

@@ -8,13 +8,11 @@ from cocotb.triggers import ClockCycles
 
 from ofgmodel import params as p
 from ofgmodel.profiles import all_buy_profile
-from ofgmodel.regulator import TokenBucket
+from ofgmodel.regulator import SWEEP, TokenBucket
 from ofgmodel.trigger import Offer, TriggerUnit
 from ofgtb import Testbench
 from tbx_host import counter_delta, read_counters
 
-SWEEP = [(1, 1, 5), (2, 2, 10), (4, 4, 20), (8, 8, 40), (16, 16, 80),
-         (1, 1, 2), (2, 2, 4), (4, 4, 8), (8, 8, 16), (16, 16, 32)]
 MESSAGES_PER_DATAGRAM = 42
 KEY_BASE = 0x0005_0000
 

@@ -13,7 +13,7 @@ from ofgmodel.canary import passing_vectors
 from ofgmodel.ensemble import random_ensemble
 from ofgmodel.instruments import MAP_BUCKETS, hash0, hash1, pair_keys, same_buckets
 from ofgmodel.profiles import all_buy_profile
-from ofgmodel.regulator import window_violations
+from ofgmodel.regulator import SWEEP, window_violations
 from ofgmodel.vectors import canary_rows
 from ofgtb import Testbench
 from tbx_host import (canary, counter_delta, engine_word, first_switch, open_groups,
@@ -37,10 +37,6 @@ EXAMPLE_LENGTH = 98_304
 EXAMPLE_CANARY_SOURCE = 0x4_8100_0000
 EXAMPLE_CANARY_COUNT = 256
 EXAMPLE_TARGET = 88_412_730
-
-# regulator sweep, sigma with rho = num / den
-SWEEP = [(1, 1, 5), (2, 2, 10), (4, 4, 20), (8, 8, 40), (16, 16, 80),
-         (1, 1, 2), (2, 2, 4), (4, 4, 8), (8, 8, 16), (16, 16, 32)]
 
 # key map
 MAP_WAYS = 2
