@@ -1284,10 +1284,12 @@ sizes. Each proof reads the unit's RTL and a harness from ``dv/formal`` that
 drives the unit's inputs within the protocol of its neighbours, and the acc
 proof also reads the unit's bound checker with its immediate assertions. Every
 property proved also holds as a concurrent assertion in the unit's checker,
-which runs in the Verilator tests. There are two exceptions. ``fsb_mapped``
-compares the design with a mutant, and the invariants that close the acc and
-csr inductions are stated on internal registers. Neither has a counterpart in
-simulation.
+which runs in the Verilator tests. There are three exceptions. ``fsb_mapped``
+compares the design with a mutant, the invariants that close the acc, csr and
+``trg_halt`` inductions are stated on internal registers, and the
+``trg_halt`` properties on the source and record of a newly presented trigger
+and on the sent and cancel events have no twin in the trg checker. None of
+these has a counterpart in simulation.
 
 The table lists the proofs, their configuration and what the engine
 establishes. pdr and k-induction proofs hold in every reachable state. The
@@ -1337,6 +1339,22 @@ induction step and not as a trace from reset.
        den × σ, tokens at most σ, one token held for a presented or waiting
        trigger, and a trigger waiting only behind a confirm or cancel
      - yices, 3-induction, unbounded
+   * - ``trg_halt``
+     - ``ofg_trg`` at full size (65 regulators, 64-entry table) with every
+       input free, any pattern of halt and resume and any ``m_axis_tready``
+     - From the cycle after the halt's first cycle and while the halt lasts,
+       no trigger or confirm is newly presented, so the only trigger handed
+       over is one presented in the halt's first cycle, and a stalled record
+       stays unchanged. Every newly presented trigger carries the record of
+       a decision admitted in the cycle before, or of the waiting trigger
+       once the record ahead of it is taken, so a withdrawn trigger never
+       leaves. The halted event follows one event per cycle with a
+       withdrawal carried past a halted refusal, the sent and cancel events
+       follow the handshakes, and no confirm or cancel is handed over beyond
+       the triggers that have left. Invariants tie the waiting register, the
+       halted carry, the table count, the fetch pointer and the prefetch
+       queue to the harness shadow.
+     - bitwuzla, 1-induction, unbounded
    * - ``fsb_ctx``
      - ``ofg_fsb_ctx`` with four contexts and every input free
      - A context is allocated only when free and in ring order and released
@@ -1411,7 +1429,7 @@ induction step and not as a trace from reset.
        two in no other cycle.
      - abc scorr and pdr, unbounded
 
-``make formal`` runs the fifteen proof jobs two at a time, longest first.
+``make formal`` runs the sixteen proof jobs two at a time, longest first.
 Their run times are given in the Verification Plan, section 8.
 
 The acc proof replaces the leaf memories by read-only models whose contents
@@ -1443,6 +1461,14 @@ queue words and pointers of the unit through hierarchical references.
 slot invariants in every state for any doorbell tag. ``csr_order`` and ``csr_urgent`` only narrow the
 doorbells, so they take those as assumptions and prove the order, mark and
 urgency properties on top of them.
+
+The ``trg_halt`` proof runs ``ofg_trg`` at full size, because the unit has
+no size parameters, and states its properties on the ports. The harness
+takes a buy or sell offered outside a halt as admitted when no refusal event
+follows it in the next cycle, so it knows from the ports alone which trigger
+waits behind a stalled confirm or cancel. The regulators, the frame tags and
+the table RAM, read as the plain array of ``ofg_ram_1r1w``, stay free in the
+induction step, because no invariant reads them.
 
 The ``fsb_mapped`` proof builds the mutant copy from the source with
 ``sed`` and fails if the mutated line is not found. Registers without reset

@@ -781,6 +781,11 @@ which closes the command proofs of ofg_csr where yices and boolector ran past
      - One regulator bucket with the output stage, at most σ + ρt triggers in
        any t cycles
      - Unbounded, 3-induction
+   * - ``trg_halt``
+     - ofg_trg at full size with every input free, no trigger or confirm
+       newly presented while halted, and a withdrawn trigger counted once as
+       halted and owed no record
+     - Unbounded, 1-induction
    * - ``log_fifo``
      - Log record FIFO at depth 4, order of two marked records
      - Unbounded, PDR

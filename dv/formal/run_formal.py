@@ -19,6 +19,7 @@ HERE = Path(__file__).resolve().parent
 # job name (<name>.sby) and what its engine establishes, longest first so
 # that the short proofs fill in behind the long ones
 PROOFS = [
+    ("trg_halt", "unbounded, 1-induction"),
     ("acc_early", "unbounded, 1-induction"),
     ("fsb_mapped", "unbounded, scorr and pdr"),
     ("csr_order", "unbounded, 1-induction"),
