@@ -772,6 +772,11 @@ which closes the command proofs of ofg_csr where yices and boolector ran past
      - Payload FIFO of ofg_rx at depth 4 with its two-entry output stage,
        order of two marked items
      - Unbounded, PDR
+   * - ``trg_halt``
+     - ofg_trg at full size with every input free, no trigger or confirm
+       newly presented while halted, and a withdrawn trigger counted once as
+       halted and owed no record
+     - Unbounded, 1-induction
    * - ``fsb_ctx``
      - Context ring of ofg_fsb, allocation into free contexts in order,
        release of the oldest, and the bank and epoch each context holds until
@@ -781,11 +786,6 @@ which closes the command proofs of ofg_csr where yices and boolector ran past
      - One regulator bucket with the output stage, at most σ + ρt triggers in
        any t cycles
      - Unbounded, 3-induction
-   * - ``trg_halt``
-     - ofg_trg at full size with every input free, no trigger or confirm
-       newly presented while halted, and a withdrawn trigger counted once as
-       halted and owed no record
-     - Unbounded, 1-induction
    * - ``log_fifo``
      - Log record FIFO at depth 4, order of two marked records
      - Unbounded, PDR

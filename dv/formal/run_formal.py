@@ -19,7 +19,6 @@ HERE = Path(__file__).resolve().parent
 # job name (<name>.sby) and what its engine establishes, longest first so
 # that the short proofs fill in behind the long ones
 PROOFS = [
-    ("trg_halt", "unbounded, 1-induction"),
     ("acc_early", "unbounded, 1-induction"),
     ("fsb_mapped", "unbounded, scorr and pdr"),
     ("csr_order", "unbounded, 1-induction"),
@@ -29,6 +28,7 @@ PROOFS = [
     ("csr_urgent", "unbounded, 1-induction"),
     ("csr_cmd", "unbounded, 1-induction"),
     ("rx_fifo", "unbounded, pdr"),
+    ("trg_halt", "unbounded, 1-induction"),
     ("fsb_ctx", "unbounded, pdr"),
     ("trg_bucket", "unbounded, 3-induction"),
     ("log_fifo", "unbounded, pdr"),
