@@ -835,11 +835,12 @@ within the cycle. The marked commands of ``csr_order`` and ``csr_urgent`` only
 narrow the inputs, so the properties proved for any doorbell tag hold for
 them as well.
 
-On an 8-core machine beside a layout run, the fifteen proofs of commit
-49a7eeb took 40 s two at a time. ``acc_early`` and ``csr_order`` took 11 s,
-``fsb_mapped`` 9 s, the other csr proofs 6 s to 9 s, ``acc_csa_full`` 6 s and
-each remaining proof 5 s or less. At a load of 8 to 10, the command and slot
-properties took 154 s as one job, which is why they are split.
+On an 8-core machine at a load of 7 to 10, ``make formal`` ran the sixteen
+proofs of commit c6f47a2 in 43 s two at a time. ``csr_order`` took 13 s,
+``acc_early`` and ``fsb_mapped`` 12 s, the other csr proofs 5 s to 7 s,
+``acc_csa_full`` 6 s, ``rx_fifo`` 5 s, ``trg_halt`` 3 s and each remaining
+proof 3 s or less. At a load of 8 to 10, the command and slot properties took
+154 s as one job, which is why they are split.
 
 The carry-save tree is proved at the full size of ofg_acc by
 ``acc_csa_full``, one 3:2 compressor at a time, because a direct comparison of
