@@ -53,6 +53,20 @@ The suites are given in the table. ``make test`` runs all of them.
    * - ``model``, ``sw``
      - Python
      - Reference model against onnxruntime, register header
+   * - ``top.test_soak``
+     - ``ofg_top``
+     - Four seeded random tests that run every feature at once for 9 or 10
+       rounds. Message types of 16 to 64 bytes arrive in line-rate bursts and
+       sparse frames for several instruments and groups, under tready
+       back-pressure, regulators from the sweep, halts (also while a confirm
+       or cancel is held), map adds, moves, deletes and slot changes, loads,
+       canaries, commits and rollbacks. Every trigger, confirm, cancel and log
+       record, admission per round and the counters at the end are checked
+       against the model. A command that decides which messages see it is
+       rung where the model can place it: map edits on keys that no message
+       in flight carries (a moving resident stays in the traffic), commits at
+       a sequence ahead of every frame built, and rollbacks once every message
+       sent has retired. Regulators are set only between rounds.
 
 The ``test_spec_*`` modules of the top suite take their expected behaviour
 from the Interface Specification. Each checks the rules of one part of it
