@@ -73,11 +73,31 @@ from the Interface Specification. Each checks the rules of one part of it
 (receive path, instrument state, evaluation, triggers, registers, counters,
 interrupts and the log, commands and model banks) that the other tests do not
 check, with the values the specification gives at their limits.
-``top.test_spec_audit_input`` checks three receive and decision rules at the
-ports: an ``/E/`` taken as a frame byte of value 0xFE on key, type and length
-prefix bytes, a ``/S/`` in lane 0 or 4 that ends one frame and starts the next
-in the same word (Interface Specification, section 4.1), and the decision of
-a message refused at its start before its last byte arrives (section 6.3).
+
+An audit module takes the rules of a range of sections one by one and checks
+those that the other modules reach only in part. The audit modules are listed
+in the table. The rules that no simulation reaches are listed in
+``dv/known_issues.txt`` under ``audit::``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Sections
+     - Rules checked
+   * - ``top.test_spec_audit_input``
+     - 2 to 6
+     - An ``/E/`` taken as a frame byte of value 0xFE on key, type and length
+       prefix bytes, a ``/S/`` in lane 0 or 4 that ends one frame and starts
+       the next in the same word, and the decision of a message refused at
+       its start before its last byte arrives
+   * - ``top.test_spec_audit_output``
+     - 7 to 12
+     - Byte strobes on RW registers and descriptor words, the DOORBELL push
+       and the LOG_SIZE ring restart with ``wstrb`` 0, address bits 1:0 on
+       reads, writes and the doorbell, and the clear of the refused-doorbell
+       flag through IRQ_STATUS and CREDIT only by a strobed byte
+
 Two modules check the requirements that the other modules reach only in
 part. They are listed in the table.
 
