@@ -95,8 +95,10 @@ in the table. The rules that no simulation reaches are listed in
      - 7 to 12
      - Byte strobes on RW registers and descriptor words, the DOORBELL push
        and the LOG_SIZE ring restart with ``wstrb`` 0, address bits 1:0 on
-       reads, writes and the doorbell, and the clear of the refused-doorbell
-       flag through IRQ_STATUS and CREDIT only by a strobed byte
+       reads, writes and the doorbell, the clear of the refused-doorbell flag
+       through IRQ_STATUS and CREDIT only by a strobed byte, CANARY_CHECKED
+       after a mismatch in the middle of a run, and load check 0x13 at the
+       ends of the 24-bit range and with S equal to B
 
 Two modules check the requirements that the other modules reach only in
 part. They are listed in the table.

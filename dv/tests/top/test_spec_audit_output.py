@@ -1,16 +1,19 @@
 # ============================================================================
 # test_spec_audit_output.py
-# Write strobes and address low bits on the register port
+# Register strobes, canary count and threshold limits
 # ============================================================================
 
 import cocotb
 from cocotb.triggers import ClockCycles
 
 from ofgmodel import host
+from ofgmodel.canary import spoil
+from ofgmodel.image import build_image
 from ofgmodel.log import RECORD_BYTES, LogRecord
 from ofgmodel.profiles import all_buy_profile
 from ofgtb import Testbench
-from tbx_host import stage
+from tbx_host import bank_flags, canary, stage
+from test_canary_stop import vectors_for
 from test_spec_gaps import hold_valid, raw_read
 
 OKAY, SLVERR = 0, 2
@@ -25,6 +28,8 @@ REG_VERSION       = 0x0004
 REG_UNLISTED      = 0x0008
 REG_IRQ_STATUS    = 0x0010
 REG_IRQ_MASK      = 0x0014
+REG_CANARY_INDEX  = 0x0030
+REG_CHECKED       = 0x003C
 REG_DESC0         = 0x0100
 REG_DESC2         = 0x0108
 REG_DESC7         = 0x011C
@@ -61,6 +66,25 @@ LOG_RING         = 32
 FIRST_MESSAGES   = 5
 SECOND_MESSAGES  = 2
 KEYS             = [0x00A7_0000 + index for index in range(FIRST_MESSAGES)]
+
+CANARY_BANK      = 1
+CANARY_VECTORS   = 40
+FIRST_SPOILED    = 17
+SECOND_SPOILED   = 25
+MISMATCH         = 0x24
+THRESHOLD_ERROR  = 0x13
+HEADER_BUY       = 8
+HEADER_SELL      = 12
+
+# buy threshold, sell threshold, load status
+THRESHOLD_CASES = [
+    ( (1 << 23) - 1,  -(1 << 23),     STATUS_OK),
+    ( 1 << 23,        0,              THRESHOLD_ERROR),
+    ( 5,              5,              THRESHOLD_ERROR),
+    ( 5,              4,              STATUS_OK),
+    (-(1 << 23) + 1,  -(1 << 23),     STATUS_OK),
+    (-(1 << 23),      -(1 << 23),     THRESHOLD_ERROR),
+]
 
 
 def merged(old, new, strobe):
@@ -306,4 +330,59 @@ async def test_refused_flag_clear_follows_strobes(dut):
     for tag in tags:
         await expect_status(tb, tag, tag - tags[0], wrong, f"reg_set tag {tag}")
     assert not wrong, f"{len(wrong)} clear rules broken: {wrong}"
+    await tb.finish()
+
+
+# ============================================================================
+# CANARY_CHECKED after a mismatch in the middle of a run
+# ============================================================================
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_canary_checked_after_mismatch(dut):
+    tb = Testbench(dut, seed=4105, watchdog=150_000)
+    await tb.start()
+    profile = all_buy_profile(3, seed=4105)
+    await tb.load(CANARY_BANK, profile)
+    wrong = []
+
+    # two spoiled vectors, only the first is reported
+    vectors = spoil(spoil(vectors_for(tb, profile, CANARY_VECTORS), SECOND_SPOILED, 5),
+                    FIRST_SPOILED, -3)
+    status = await canary(tb, CANARY_BANK, vectors, MISMATCH)
+    index, _resp = await tb.read(REG_CANARY_INDEX)
+    checked, _resp = await tb.read(REG_CHECKED)
+    flags = await bank_flags(tb, CANARY_BANK)
+    if (status.code, status.detail, index) != (MISMATCH, FIRST_SPOILED,
+                                               0x8000_0000 | FIRST_SPOILED):
+        wrong.append(f"status code {status.code:#04x} detail {status.detail}, CANARY_INDEX "
+                     f"{index:#x}, expected MISMATCH at {FIRST_SPOILED}")
+    if checked not in (FIRST_SPOILED + 1, FIRST_SPOILED + 2):
+        wrong.append(f"CANARY_CHECKED {checked} after a mismatch at {FIRST_SPOILED}")
+    if flags.canary or not flags.clean:
+        wrong.append(f"bank {CANARY_BANK} flags after the mismatch: {flags}")
+
+    assert not wrong, f"{len(wrong)} canary rules broken: {wrong}"
+    await tb.finish()
+
+
+# ============================================================================
+# Threshold check at the ends of its range
+# ============================================================================
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_threshold_check_limits(dut):
+    tb = Testbench(dut, seed=4106, watchdog=200_000)
+    await tb.start()
+    profile = all_buy_profile(3, seed=4106)
+    image, _placement = build_image(profile)
+    wrong = []
+
+    for buy, sell, code in THRESHOLD_CASES:
+        edited = bytearray(image)
+        edited[HEADER_BUY:HEADER_BUY + 4] = buy.to_bytes(4, "little", signed=True)
+        edited[HEADER_SELL:HEADER_SELL + 4] = sell.to_bytes(4, "little", signed=True)
+        status = await tb.load(0, image=bytes(edited))
+        if status.code != code:
+            wrong.append(f"B {buy} S {sell}: load status {status.code:#04x}, expected "
+                         f"{code:#04x}")
+
+    assert not wrong, f"{len(wrong)} threshold rules broken: {wrong}"
     await tb.finish()
