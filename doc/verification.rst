@@ -74,10 +74,11 @@ from the Interface Specification. Each checks the rules of one part of it
 interrupts and the log, commands and model banks) that the other tests do not
 check, with the values the specification gives at their limits.
 
-An audit module takes the rules of a range of sections one by one and checks
-those that the other modules reach only in part. The audit modules are listed
-in the table. The rules that no simulation reaches are listed in
-``dv/known_issues.txt`` under ``audit::``.
+An audit module takes the rules of a range of sections of the Interface
+Specification one by one and checks those that the other modules reach only
+in part. The audit modules are listed in the table. The rules of those
+sections that no test reaches are listed in ``dv/known_issues.txt`` under
+``audit::``.
 
 .. list-table::
    :header-rows: 1
