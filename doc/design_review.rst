@@ -96,7 +96,11 @@ The findings of the architecture review are listed in the table.
      - ``ist.test_ist::test_map_4096_keys_seed0``, ``_seed1``, ``_seed8776``
        and ``_seed6370`` (every key mapped, with none, one and two moves,
        each checked against the model), ``test_move_no_room`` and
-       ``test_map_full_and_unmap`` (pass). Row 19 adds the move.
+       ``test_map_full_and_unmap`` (pass). At the ports,
+       ``top.test_ist_move::test_full_set_under_traffic`` maps 4,096 random
+       keys under traffic and ``top.test_spec_keys::test_full_buckets_and_move_order``
+       expects MAP_FULL when both buckets and every resident's other bucket
+       are full (pass). Row 19 adds the move.
    * - 8
      - Up to 32 exits per cycle made the bound update a 33-operand sum in one
        cycle, and exits of several contexts could meet.
@@ -104,8 +108,9 @@ The findings of the architecture review are listed in the table.
      - Group deltas added in the leaf read cycle, then a two-cycle carry-save
        pipeline serving two contexts per cycle.
      - ``make synth SYNTH_TOP=ofg_acc`` at 2.56 ns (+418 ps on commit
-       8f32c5b) and
-       ``top.test_eval_scores`` for all shapes (pass)
+       8f32c5b),
+       ``top.test_eval_scores`` and ``top.test_latency::test_latency_depth4``
+       to ``_depth7`` for all shapes (pass)
    * - 9
      - The message interval was given as 4.24 cycles. A 34-byte message takes
        4.25 cycles back to back and 4.58 on average over a 1,500-byte
@@ -126,7 +131,14 @@ The findings of the architecture review are listed in the table.
      - ``rx.test_rx::test_stall_one_cycle``, ``test_stall_five_cycles``,
        ``test_stall_twenty_cycles``, ``test_stall_326_cycles`` and
        ``test_unstalled_latency``, ``top.test_rx_stall::test_burst_short_stall``
-       and ``test_burst_long_stall`` (pass)
+       and ``test_burst_long_stall`` (pass), which check the latency from the
+       drain bound on. ``top.test_review_cases::test_stall_delay_short_stall``
+       and ``test_stall_delay_long_stall`` compare every trigger with the same
+       datagrams sent without the stall, and fail. Behind the stall the
+       triggers move three cycles more than counter 15 counts, up to the
+       frame boundaries, which matches a backlog in the ring of msg
+       (Microarchitecture, section 2.2) that the interface specification
+       does not account for.
 
 3. Second reading
 =================
@@ -167,7 +179,8 @@ The cases of the second reading are listed in the table.
        decision taken before the abort stands, and the frame's bad status
        cancels its trigger.
      - ``acc.test_acc::test_abort`` and ``test_abort_edges``,
-       ``top.test_abort::test_early_buy_then_frame_cut`` (pass), the
+       ``top.test_abort::test_early_buy_then_frame_cut``,
+       ``top.test_spec_meet::test_decision_meets_abort`` (pass), the
        one-decision assertion of the acc checker
    * - 3.4
      - Legal profiles exist that need more than four rows per lane bank or
@@ -182,8 +195,10 @@ The cases of the second reading are listed in the table.
        one queue per group, compared at landing, and each lane takes its own
        records one per cycle.
      - ``cmp.test_cmp`` (passes), including a lane given four records in one
-       beat and full queues; the top-level throughput tests of the largest
-       profiles are not run in the cmp suite
+       beat and full queues, and at line rate with 32 driving features and
+       templates of 32 entries ``top.test_throughput::test_line_rate_depth4_32_features``,
+       ``test_line_rate_depth7_nine_node_runs``,
+       ``test_line_rate_depth6_short_runs`` and ``test_line_rate_32_byte_fields``
    * - 3.5
      - Lowering σ while a trigger waits for ``tready`` underflowed the token
        count and reopened the group.
@@ -227,9 +242,13 @@ findings are listed in the table, numbered after those of section 2.
        and gives decision none only when none was taken. A decision taken
        stands, its log record carries ABORT, and the bad frame cancels its
        trigger. An abandoned canary vector ends through the same event.
-     - ``top.test_abort::test_early_buy_then_frame_cut``,
+     - ``top.test_spec_meet::test_decision_meets_abort``, which cuts a
+       message decided early before its late field lands,
+       ``top.test_abort::test_early_buy_then_frame_cut`` and
+       ``test_early_buy_cut_before_key``,
        ``top.test_canary::test_canary_frame_start_sweep``, the canary rules
-       of ``make model``
+       of ``make model``. In ``test_early_buy_then_frame_cut`` every entry of
+       the decided message has landed before the cut.
    * - 12
      - The latency base was one cycle short, and its terms stack: four
        features of 512 nodes each in the last word of m and the first word of
@@ -242,6 +261,12 @@ findings are listed in the table, numbered after those of section 2.
      - ``top.test_latency``: ``test_latency_back_to_back_depth4`` and
        ``_depth7``, ``test_latency_derived_*``,
        ``test_latency_lane_conflict_*``, ``test_latency_leaf_conflict_depth4``
+       (pass). The derived tests send one message at a time.
+       ``top.test_review_cases::test_derived_beat_behind_next_fields`` sends
+       back to back messages whose derived beat waits for a price in the last
+       bytes while the next message lands four fields right behind its key.
+       On 32 trees of 336 nodes per feature it fails with 17 cycles against
+       16, and is listed as a known issue.
    * - 13
      - A long message resolves from its first bytes and carries its key near
        its end. A decision taken before the map result has no slot, group
