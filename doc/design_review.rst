@@ -396,6 +396,9 @@ the measured line rate includes the split.
        the last of them has returned.
      - ``top.test_canary_stop::test_forced_commit_with_reads_in_flight``,
        ``test_stopped_reads_then_canary``, ``test_stop_mid_vector_then_load``
+       and ``top.test_review_cases::test_stopped_reads_then_load``, in which
+       a load of the canary's bank is rung right behind the stop with a
+       vector read still owed (pass)
    * - 22
      - The documents gave the evaluator as 512 comparator lanes on banked
        SRAM, while the unit compares every record a landing covers in the

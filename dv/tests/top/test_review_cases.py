@@ -7,6 +7,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from ofgmodel import params as p
+from ofgmodel.canary import VECTOR_BYTES, spoil
 from ofgmodel.ensemble import dealt_ensemble, even_deal, shape_group_nodes
 from ofgmodel.feed import FeedConfig, build_body, build_payload
 from ofgmodel.frames import udp_frame, with_fcs
@@ -15,9 +16,13 @@ from ofgmodel.profile import ROLE_PRICE, MessageType, derived_entry, field_entry
 from ofgmodel.profiles import BUY_ALWAYS, BYTE_QUANTIZER, KEY_FEATURE, SELL_NEVER, standard_profile
 from ofgmodel.vectors import random_quote
 from ofgtb import Testbench
-from tbx_host import (counter_delta, describe, engine_light, first_switch, latency_limit, measure,
-                      read_counters)
+from tbx_host import (Ports, SlowReads, canary_command, check_canary_registers, commit_command,
+                      counter_delta, describe, engine_light, expect_written, first_switch,
+                      latency_limit, load_command, measure, post, read_counters,
+                      rollback_command)
 from tbx_profiles import key_entry, make_profile, tiled_fields
+from test_canary_stop import (IMAGE_WINDOW, check_reads_after, datagram, epochs_after, finish,
+                              serve, vectors_for)
 
 STAMP_MASK = (1 << 39) - 1
 TRIGGER = p.OFG_REC_TRIGGER
@@ -269,3 +274,58 @@ async def test_derived_beat_behind_next_fields(dut):
                   reverse=True)
     assert not slow, f"{len(slow)} triggers over {limit} cycles, worst (cycles, seq) {slow[:4]}"
     await tb.finish()
+
+
+# ============================================================================
+# Load right behind a canary stopped with reads in flight
+# ============================================================================
+SLOW_VECTORS = 6
+SLOW_DELAY = 300
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_stopped_reads_then_load(dut):
+    """Host memory holds every vector read of a canary on bank 1 for 300
+    cycles. A rollback that is refused stops the canary with beats still
+    owed, and a load of bank 1 is rung right behind it. The load must start
+    its reads after the last old beat and pass its CRC, and a canary and
+    traffic on the new image follow the model."""
+    tb = Testbench(dut, seed=2301, watchdog=500_000)
+    await tb.start()
+    ports = Ports(tb)
+    first, second, third = await serve(tb, 2301)
+
+    # canary held by slow reads, then stopped
+    old = canary_command(tb, 1, spoil(vectors_for(tb, second, SLOW_VECTORS), 0, 5), slot=1)
+    window = (old.source, old.source + VECTOR_BYTES * SLOW_VECTORS)
+    slow = SlowReads(tb, *window, delay=SLOW_DELAY)
+    await post(tb, old, ports=ports)
+    await tb.wait_until(lambda: ports.reads_in(*window), 3000, "first vector read")
+    await ClockCycles(dut.clk, 10)
+    owed = ports.beats_owed()
+    assert owed > 0, "setup: no vector beat outstanding at the stop"
+    await post(tb, rollback_command(tb), compared=0, ports=ports)
+
+    # load of the same bank right behind the urgent command
+    image, _placement = build_image(third)
+    load = load_command(tb, 1, image)
+    await post(tb, load, ports=ports)
+    await expect_written(tb)
+    await check_canary_registers(tb, 1)
+    check_reads_after(tb, ports, (load.source, load.source + IMAGE_WINDOW),
+                      "load after the stopped canary")
+    tb.log.info("stop with %d beats owed, %d slow bursts", owed, slow.hits)
+    slow.remove()
+    if ports.beats_owed():
+        tb.board.error(f"{ports.beats_owed()} beats owed at the end")
+
+    # the new image passes a canary and takes traffic
+    await post(tb, canary_command(tb, 1, vectors_for(tb, third, 4), slot=2), ports=ports)
+    tb.model.canary_ends()
+    await expect_written(tb)
+    await post(tb, commit_command(tb, 1, force=False), ports=ports)
+    await ClockCycles(dut.clk, 64)
+    seq = await datagram(tb, first, 0x6000, 8)
+    await expect_written(tb)
+    assert epochs_after(tb, seq - 8) == [(1, 2)], f"after the commit {epochs_after(tb, seq - 8)}"
+    await finish(tb)
