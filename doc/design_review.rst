@@ -521,7 +521,12 @@ status of its own frame, and the resume test must check that it does.
        other reasons do not hold it. Decisions are offered at most one per
        cycle, so the delay ends with the first gap in the halted refusals.
      - ``top.test_spec_halt``, with decisions offered in consecutive cycles
-       from the halt's first cycle on.
+       from the halt's first cycle on. This checks the case in part. A
+       refusal for another reason can come only after ``eng_resume``, so it
+       meets a pending withdrawal only when decisions are refused as halted
+       in every cycle from the halt's first cycle to the resume. No test
+       offers decisions that densely, and the rule that such refusals do not
+       hold the count is not tested.
 
 7. Specification cases from the interface tests
 ===============================================
