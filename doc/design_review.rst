@@ -134,7 +134,8 @@ The findings of the architecture review are listed in the table.
        and ``test_burst_long_stall`` (pass), which check the latency from the
        drain bound on. ``top.test_review_cases::test_stall_delay_short_stall``
        and ``test_stall_delay_long_stall`` compare every trigger with the same
-       datagrams sent without the stall, and fail. Behind the stall the
+       datagrams sent without the stall. They fail and are listed as known
+       issues. Behind the stall the
        triggers move three cycles more than counter 15 counts, up to the
        frame boundaries, which matches a backlog in the ring of msg
        (Microarchitecture, section 2.2) that the interface specification
@@ -195,10 +196,12 @@ The cases of the second reading are listed in the table.
        one queue per group, compared at landing, and each lane takes its own
        records one per cycle.
      - ``cmp.test_cmp`` (passes), including a lane given four records in one
-       beat and full queues, and at line rate with 32 driving features and
-       templates of 32 entries ``top.test_throughput::test_line_rate_depth4_32_features``,
+       beat and full queues. At the ports,
+       ``top.test_throughput::test_line_rate_depth4_32_features``,
        ``test_line_rate_depth7_nine_node_runs``,
        ``test_line_rate_depth6_short_runs`` and ``test_line_rate_32_byte_fields``
+       hold line rate with 32 driving features and templates of 32 entries
+       (pass)
    * - 3.5
      - Lowering σ while a trigger waits for ``tready`` underflowed the token
        count and reopened the group.
