@@ -92,6 +92,14 @@ sections that no test reaches are listed in ``dv/known_issues.txt`` under
        prefix bytes, a ``/S/`` in lane 0 or 4 that ends one frame and starts
        the next in the same word, and the decision of a message refused at
        its start before its last byte arrives
+   * - ``top.test_lane_order``
+     - 6.2
+     - Fields that land in the cycle of their own message's derived beat, or
+       of the derived beat of the message before, are compared ahead of the
+       derived record in the lane they share, and a derived record in a lane
+       without their records is not delayed. The first landing beat of the
+       later message has no fixed cycle, so the cycle in which its fields land
+       is read from its own buy on a tree that shares no lane with them.
    * - ``top.test_spec_audit_output``
      - 7 to 12
      - Byte strobes on RW registers and descriptor words, the DOORBELL push
