@@ -528,8 +528,9 @@ status of its own frame, and the resume test must check that it does.
        refusal for another reason can come only after ``eng_resume``, so it
        meets a pending withdrawal only when decisions are refused as halted
        in every cycle from the halt's first cycle to the resume. No test
-       offers decisions that densely, and the rule that such refusals do not
-       hold the count is not tested.
+       offers decisions that densely. The formal job ``trg_halt`` proves on
+       ofg_trg, with every input free, that the halted event follows the
+       rule, other refusals included.
 
 7. Specification cases from the interface tests
 ===============================================
