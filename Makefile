@@ -12,7 +12,7 @@ SHIP_FLIST  := rtl/ofg_top.f
 MACRO_FLIST := rtl/ofg_macros_tb.f
 
 .PHONY: ci lint lint-verilator lint-slang lint-verilator-macros lint-verilator-plain \
-        lint-slang-macros lint-slang-plain test coverage formal swap elab mutants model synth pnr gls clean
+        lint-slang-macros lint-slang-plain test coverage formal swap capacity elab mutants model synth pnr gls clean
 
 # installs the pinned Python packages into VENV while lint and elab run
 ci:
@@ -62,6 +62,10 @@ formal:
 swap:
 	OFG_SWAP_COMMITS=1000 OFG_SWAP_TIMEOUT_MS=400 $(PYTHON) dv/run_tests.py \
 	  --build $(BUILD)/swap --only top --module test_swap_safety --timeout 7200
+
+# key map refusals and moves of the model over random key sets, outside CI
+capacity:
+	$(PYTHON) dv/unit/ist/map_capacity.py --sets 10000 --jobs 2
 
 elab:
 	mkdir -p $(BUILD)/elab

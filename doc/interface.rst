@@ -514,8 +514,8 @@ back, a move ends within 40 cycles of its first read of the map.
 Both hashes are linear over GF(2), and together they take only 32,768
 distinct pairs of buckets, so 131,072 keys share each pair. For keys drawn
 uniformly at random, the reference model gives the refusals and moves in the
-table, counted over 10,000 sets of 4,096 keys inserted into an empty map
-(dv/unit/ist/map_capacity.py).
+table, counted over 10,000 sets of 4,096 keys inserted into an empty map by
+``make capacity`` with the model of commit abe4947.
 
 .. list-table::
    :header-rows: 1

@@ -278,8 +278,10 @@ The key map tests are listed in the table.
        the crowd sequences
 
 The capacity figure of the Interface Specification, section 5.1, is measured
-in the model by ``dv/unit/ist/map_capacity.py``, which inserts sets of 4,096
-random keys into an empty map and counts refusals and moves per set.
+in the model by ``make capacity``, which runs ``dv/unit/ist/map_capacity.py``.
+The script inserts 10,000 sets of 4,096 random keys into an empty map and
+counts refusals and moves per set. It checks no limit and is run outside
+``make test`` and CI.
 
 A map edit takes only cycles that message lookups leave free, and an
 ``inst_map`` also waits for every message that found its slot and still owes
@@ -437,9 +439,11 @@ KNOWN or FAIL line for every unit and every cover point and ends with
 again here. The uncovered lines of every file are written to
 ``build/coverage/report/gaps.txt``.
 
-The cost of the instrumentation was measured on seven top-level tests run
-side by side on plain and coverage builds. Simulator CPU time rose by 23 % to
-73 % per test and by 35 % in all.
+The cost of the instrumentation was measured outside the make targets, on
+seven top-level tests run side by side on plain and coverage builds.
+Simulator CPU time rose by 23 % to 73 % per test and by 35 % in all. The
+figure first appeared in commit 492def8, and the seven tests, the commit they
+ran on and the command were not recorded.
 
 6. Cover points
 ===============
@@ -684,9 +688,10 @@ table, with the hits of each test in parentheses.
      - ``top.test_spec_registers::test_log_read_index_range`` (1),
        ``test_log_size_over_unread_records`` (1)
 
-These counts were measured after the run of section 7. The rx, ist and trg
-suites were run whole on coverage builds, and on a coverage build of the top
-level six tests were run: the four named in the table,
+These counts were taken with the checkers and tests of commit 2249627, which
+added the points, and not by a whole ``make coverage`` run. The rx, ist and
+trg suites were run whole on coverage builds, and on a coverage build of the
+top level six tests were run: the four named in the table,
 ``top.test_canary::test_canary_frame_start_sweep`` and
 ``top.test_spec_registers::test_log_gap_after_disable_and_resize``. csr has no
 unit testbench, so its points are reached only at the top level. In
@@ -1017,7 +1022,9 @@ cycle after ``rst_n`` falls in mid-traffic, and not on the internal
 handshakes (``sim::reset_without_edge``).
 
 The seeds other than that of ``make test`` were run on single modules and
-suites. The table gives the runs with the checkers of commit cf52ddb.
+suites with the checkers of commit cf52ddb. No make target takes another
+seed, so these runs were made outside the make targets, and their command
+lines were not recorded. The table gives the seeds that passed.
 
 .. list-table::
    :header-rows: 1
@@ -1286,11 +1293,34 @@ checker asserts one map result per context.
 
 The evaluator takes one message in four cycles (Microarchitecture, section
 4.2). Messages shorter than 32 bytes sent back to back arrive faster than
-that and queue, so they exceed the latency target. ``top.test_latency``
-measures only up to the line rate of 32-byte messages. Ten 23-byte messages
-back to back on 128 trees reached 27 cycles against 20, and 21-byte messages
-on 16 trees of depth 7 reached 126 cycles with payload stalls
-(``design::latency_short_messages``).
+that and queue, so they exceed the latency target
+(``design::latency_short_messages``). ``top.test_latency`` measures only up
+to the line rate of 32-byte messages, and ``top.test_latency_short`` measures
+two short-message cases by the definition of section 12.1. Both tests fail
+and are listed in ``dv/known_issues.txt`` under their test names. The table
+gives the worst latencies printed by ``make test`` (top.test_latency_short)
+on commit abe4947.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Test
+     - Profile and messages
+     - Worst latency
+   * - ``test_latency_short_burst_depth4``
+     - 128 trees of depth 4. Six datagrams of ten 23-byte messages back to
+       back, each sent from an idle line
+     - 28 cycles against 20
+   * - ``test_latency_short_stalls_depth7``
+     - 16 trees of depth 7. Three maximum-size datagrams of 63 21-byte
+       messages, which stalled the payload stream for 168 cycles (counter 15)
+     - 86 cycles against 16
+
+Each datagram of the second test is sent after the one before has drained.
+Two such datagrams sent back to back filled the 64-entry trigger table, and
+the scoreboard expects a trigger for every candidate message, so a
+suppression for a full table fails the test.
 
 13. Receive checks at their limits
 ==================================
