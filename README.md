@@ -78,6 +78,7 @@ what it needs.
 | `make coverage` | every suite with line, branch and cover-property coverage, checked per unit and cover point, in CI | as `make test` |
 | `make mutants` | the 30 rows of `dv/mutants/mutants.tsv`, each against its test, in CI | as `make test` |
 | `make swap` | top.test_swap_safety with 1,000 commits (`make test` runs 40), outside CI | as `make test` |
+| `make capacity` | key map refusals and moves of the reference model over 10,000 sets of 4,096 random keys, outside CI | Python 3 |
 | `make model` | the four Murphi models of the bank protocol, outside CI | rumur, which `.ci/run` does not install, and a C compiler |
 | `make synth` | full-size synthesis and slow-corner timing (`SYNTH_TOP` for one unit, `OFG_PARAMS` for a reduced size), outside CI | Yosys with the slang frontend, OpenSTA, the ASAP7 platform of OpenROAD-flow-scripts under `FLOW_HOME`, and for the full design 12.7 GB free (commit b4472b2) and 30 minutes beside a layout (commit e3d2f7b) |
 | `make pnr` | the OpenROAD flow unit by unit (`PNR_UNITS`, `OFG_PARAMS`, `NUM_CORES`), outside CI | OpenROAD-flow-scripts, and per unit from 4.6 GB and 7 minutes (ofg_log, commit 85db333) to 23.2 GB with swap and 108 minutes (ofg_ist, commit 8822073) |
