@@ -460,7 +460,7 @@ status of its own frame, and the resume test must check that it does.
        test of ofg_trg, and checker assertions on the waiting register and on
        trigger presentation while halted. ``top.test_halt`` (5 cases) and
        ``trg.test_trg`` (12 cases) pass in ``make test`` on commits 8822073 and
-       abe4947.
+       2e2533b.
    * - 24
      - A confirm is held by ``tready`` with a trigger waiting, and ``tready``
        rises in the cycle of the ``eng_halt`` doorbell write. The confirm

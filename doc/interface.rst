@@ -515,7 +515,7 @@ Both hashes are linear over GF(2), and together they take only 32,768
 distinct pairs of buckets, so 131,072 keys share each pair. For keys drawn
 uniformly at random, the reference model gives the refusals and moves in the
 table, counted over 10,000 sets of 4,096 keys inserted into an empty map by
-``make capacity`` with the model of commit abe4947.
+``make capacity`` with the model of commit 2e2533b.
 
 .. list-table::
    :header-rows: 1

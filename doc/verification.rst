@@ -1299,7 +1299,7 @@ to the line rate of 32-byte messages, and ``top.test_latency_short`` measures
 two short-message cases by the definition of section 12.1. Both tests fail
 and are listed in ``dv/known_issues.txt`` under their test names. The table
 gives the worst latencies printed by ``make test`` (top.test_latency_short)
-on commit abe4947.
+on commit 2e2533b.
 
 .. list-table::
    :header-rows: 1

@@ -34,6 +34,7 @@ VERILATOR_ARGS = [
     "-O2",
 ]
 SEED = 20261220
+VERILATOR_SEED = SEED % 100000
 
 # --coverage adds line, branch and cover-property points to every build, and
 # each test writes its own data file under its suite's build folder
@@ -192,7 +193,7 @@ def run_module(suite, module, build_dir, build_root, test_dir, timeout, testcase
     env["PYTHONPATH"] = os.pathsep.join(
         [str(test_dir), str(ROOT / "dv"), str(ROOT / "dv" / "model"), env.get("PYTHONPATH", "")]
     )
-    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED % 100000}"]
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{VERILATOR_SEED}"]
     if COVERAGE:
         plusargs.append(f"+verilator+coverage+file+{build_dir / 'coverage' / label}.dat")
     cmd = [
@@ -407,10 +408,13 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="processor seconds per test")
     parser.add_argument("--module", default=None)
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--verilator-seed", type=int, default=VERILATOR_SEED,
+                        help="seed of the random initial values, for simulator start checks")
     args = parser.parse_args()
 
-    global COVERAGE
+    global COVERAGE, VERILATOR_SEED
     COVERAGE = args.coverage
+    VERILATOR_SEED = args.verilator_seed
 
     build_root = Path(args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
