@@ -408,7 +408,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="processor seconds per test")
     parser.add_argument("--module", default=None)
     parser.add_argument("--coverage", action="store_true")
-    parser.add_argument("--verilator-seed", type=int, default=VERILATOR_SEED,
+    parser.add_argument("--verilator-seed", type=int, default=SEED % 100000,
                         help="seed of the random initial values, for simulator start checks")
     args = parser.parse_args()
 
