@@ -167,14 +167,31 @@ module ofg_mdl_fv (
   reg active_bank_q;
   reg active_valid_q;
   reg past_q = 1'b0;
+  reg msg_start_q;
+  reg armed_q;
 
   always @(posedge clk) begin
     past_q         <= !init_q;
     epoch_q        <= epoch;
     active_bank_q  <= active_bank;
     active_valid_q <= active_valid;
+    msg_start_q    <= msg_start;
+    armed_q        <= engine[3];
   end
 
+`ifdef MDL_WRAP
+  // A switch is a message start at which the armed flag (ENGINE bit 3)
+  // falls, because no model command runs in a cycle with a message start.
+  // The induction step starts from any epoch, 0xFFFF included.
+  wire switched = msg_start_q && armed_q && !engine[3];
+
+  always @(*) begin
+    if (past_q) begin
+      f_epoch_step : assert (epoch == epoch_q + {15'd0, switched});
+      f_epoch_start : assert (!msg_start_q || start_epoch_q == epoch);
+    end
+  end
+`else
   integer b;
 
   always @(*) begin
@@ -196,5 +213,6 @@ module ofg_mdl_fv (
                           active_valid == active_valid_q));
     end
   end
+`endif
 
 endmodule

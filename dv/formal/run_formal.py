@@ -28,12 +28,15 @@ PROOFS = [
     ("csr_urgent", "unbounded, 1-induction"),
     ("csr_cmd", "unbounded, 1-induction"),
     ("rx_fifo", "unbounded, pdr"),
+    ("csr_stats", "unbounded, 2-induction"),
     ("trg_halt", "unbounded, 1-induction"),
     ("fsb_ctx", "unbounded, pdr"),
     ("trg_bucket", "unbounded, 3-induction"),
     ("log_fifo", "unbounded, pdr"),
     ("csr_fifo", "unbounded, pdr"),
     ("mdl_epoch", "unbounded, pdr"),
+    ("csr_cycle", "unbounded, 1-induction"),
+    ("mdl_wrap", "unbounded, 1-induction"),
     ("acc_csa", "combinational, complete"),
 ]
 
