@@ -1284,17 +1284,19 @@ sizes. Each proof reads the unit's RTL and a harness from ``dv/formal`` that
 drives the unit's inputs within the protocol of its neighbours, and the acc
 proof also reads the unit's bound checker with its immediate assertions. Every
 property proved also holds as a concurrent assertion in the unit's checker,
-which runs in the Verilator tests. There are three exceptions. ``fsb_mapped``
+which runs in the Verilator tests. There are four exceptions. ``fsb_mapped``
 compares the design with a mutant, the invariants that close the acc, csr and
-``trg_halt`` inductions are stated on internal registers, and the
-``trg_halt`` properties on the source and record of a newly presented trigger
-and on the sent and cancel events have no twin in the trg checker. None of
-these has a counterpart in simulation.
+``trg_halt`` inductions are stated on internal registers, the ``trg_halt``
+properties on the source and record of a newly presented trigger and on the
+sent and cancel events have no twin in the trg checker, and the counter and
+cycle count properties of ``csr_stats`` and ``csr_cycle`` have no twin in the
+csr checker. None of these has a counterpart in simulation.
 
 The table lists the proofs, their configuration and what the engine
 establishes. pdr and k-induction proofs hold in every reachable state. The
-acc and csr inductions run at depth 1, so a fault there shows as a failed
-induction step and not as a trace from reset.
+acc, csr and ``mdl_wrap`` inductions run at depth 1 and ``csr_stats`` at
+depth 2, so a fault there shows as a failed induction step and not as a trace
+from reset.
 
 .. list-table::
    :header-rows: 1
@@ -1369,6 +1371,13 @@ induction step and not as a trace from reset.
        only at a message start, a bank under load is neither active nor
        held, and the draining flag follows the messages in flight.
      - abc pdr, unbounded
+   * - ``mdl_wrap``
+     - The ``mdl_epoch`` configuration
+     - The epoch steps by one modulo 2\ :sup:`16` at a message start where
+       the armed flag (ENGINE bit 3) falls and is unchanged in every other
+       cycle, and a message starts on the epoch that the engine holds after
+       its start.
+     - bitwuzla, 1-induction, unbounded
    * - ``log_fifo``
      - ``ofg_log_fifo`` with four records of 2 bits and flush
      - The count equals the records taken less those popped, no record is
@@ -1419,6 +1428,20 @@ induction step and not as a trace from reset.
        queue, and the offer carries its slot's descriptor.
      - bitwuzla, 1-induction, unbounded, with the properties of the three
        jobs above taken as assumptions, the urgent count in ``csr_urgent``
+   * - ``csr_stats``
+     - ``ofg_csr`` at full size with every input free
+     - Each of the 45 counters equals a reference that steps it modulo
+       2\ :sup:`32` by its event registered once, the log written counter by
+       the records of the write response, and a STATS read returns the count
+       of its handshake cycle, or 0 for counters 45 to 63.
+     - bitwuzla, 2-induction, unbounded
+   * - ``csr_cycle``
+     - ``ofg_csr`` at full size with every input free
+     - The cycle count equals a 64-bit reference that counts from the reset
+       release. A CYCLE_LO read returns bits 31:0 of the count in its
+       handshake cycle, and a CYCLE_HI read returns bits 63:32 of the count
+       that the CYCLE_LO read before it saw, or 0 before the first.
+     - bitwuzla, 1-induction, unbounded
    * - ``fsb_mapped``
      - ``ofg_fsb_ctx`` and ``ofg_fsb_stream`` with four contexts and every
        input free, beside a copy whose mapped flag is set at allocation
@@ -1429,7 +1452,7 @@ induction step and not as a trace from reset.
        two in no other cycle.
      - abc scorr and pdr, unbounded
 
-``make formal`` runs the sixteen proof jobs two at a time, longest first.
+``make formal`` runs the nineteen proof jobs two at a time, longest first.
 Their run times are given in the Verification Plan, section 8.
 
 The acc proof replaces the leaf memories by read-only models whose contents
@@ -1439,7 +1462,7 @@ completed load, and replaces the carry-save tree by a plain adder, which
 of the leaf values and thresholds and derives the leaf words and starting
 sums from them, which keeps the state small enough for the induction. It
 also releases no context in a cycle with an exit of that context, which is
-what ``cmp_fsb_busy`` gives fsb in the block. The mdl proof replaces the
+what ``cmp_fsb_busy`` gives fsb in the block. The two mdl proofs replace the
 loader, the canary engine and the read engine by models that finish at any
 time with any result.
 

@@ -778,7 +778,7 @@ that machine, which ``.ci/run`` keeps outside HOME.
 time-out of 300 s each, and prints a PASS or FAIL line for every proof and the
 tally. The proofs start in the order of the table, longest first. Each
 harness holds its block at a small size and leaves its inputs free within the
-rules of its ports. The 1-induction proofs run yosys-smtbmc with bitwuzla,
+rules of its ports. The k-induction proofs run yosys-smtbmc with bitwuzla,
 which closes the command proofs of ofg_csr where yices and boolector ran past
 900 s, and ``trg_bucket`` runs it with yices.
 
@@ -822,6 +822,10 @@ which closes the command proofs of ofg_csr where yices and boolector ran past
      - Payload FIFO of ofg_rx at depth 4 with its two-entry output stage,
        order of two marked items
      - Unbounded, PDR
+   * - ``csr_stats``
+     - Every statistics counter of ofg_csr against a reference that steps it
+       by its event modulo 2\ :sup:`32`, and STATS reads
+     - Unbounded, 2-induction
    * - ``trg_halt``
      - ofg_trg at full size with every input free, no trigger or confirm
        newly presented while halted, and a withdrawn trigger counted once as
@@ -846,6 +850,14 @@ which closes the command proofs of ofg_csr where yices and boolector ran past
      - ofg_mdl with stub loader, canary and reader, bank ownership and one
        epoch per message
      - Unbounded, PDR
+   * - ``csr_cycle``
+     - Cycle count of ofg_csr, CYCLE_LO then CYCLE_HI read as one 64-bit
+       value
+     - Unbounded, 1-induction
+   * - ``mdl_wrap``
+     - The ``mdl_epoch`` harness, epoch step of one modulo 2\ :sup:`16` at
+       every switch and none otherwise
+     - Unbounded, 1-induction
    * - ``acc_csa``
      - Carry-save tree of ofg_acc against a plain sum, 4 operands of 19 bits
      - Combinational, complete
@@ -885,12 +897,32 @@ within the cycle. The marked commands of ``csr_order`` and ``csr_urgent`` only
 narrow the inputs, so the properties proved for any doorbell tag hold for
 them as well.
 
-On an 8-core machine at a load of 7 to 10, ``make formal`` ran the sixteen
-proofs of commit c6f47a2 in 43 s two at a time. ``csr_order`` took 13 s,
-``acc_early`` and ``fsb_mapped`` 12 s, the other csr proofs 5 s to 7 s,
-``acc_csa_full`` 6 s, ``rx_fifo`` 5 s, ``trg_halt`` 3 s and each remaining
-proof 3 s or less. At a load of 8 to 10, the command and slot properties took
-154 s as one job, which is why they are split.
+On an 8-core machine at a load of about 10, the script of ``make formal``
+ran the nineteen proofs of commit 2bab2b2 in 49 s two at a time.
+``acc_early`` and ``csr_order`` took 13 s, ``fsb_mapped`` 11 s, the other
+command proofs of ofg_csr 6 s to 8 s, ``acc_csa_full`` 7 s, ``rx_fifo`` 5 s,
+``csr_stats`` and ``trg_halt`` 4 s and each remaining proof 3 s or less. At a
+load of 8 to 10, the command and slot properties took 154 s as one job, which
+is why they are split.
+
+The wrap proofs compare ofg_csr and ofg_mdl with a reference that the harness
+keeps. ``csr_stats`` holds 45 reference counters of 32 bits. Each steps by
+its event registered once, and the log written counter steps by the records
+of the write response (``log_csr_written``). The status word and refusal
+events are read from the command block inside ofg_csr, because no port
+carries them. Every counter must equal its reference, and a STATS read must
+return the reference count of its handshake cycle, or 0 for counters 45 to 63.
+``csr_cycle`` holds a 64-bit cycle count and the count that the last
+CYCLE_LO read saw. A CYCLE_LO read must return bits 31:0 of the count in its
+handshake cycle, and a CYCLE_HI read bits 63:32 of the count that the CYCLE_LO
+read before it saw. ``mdl_wrap`` takes a switch to be a message start at
+which ENGINE bit 3 falls, because no model command runs in a cycle with a
+message start. The epoch must step by one modulo 2\ :sup:`16` after a switch
+and stay unchanged otherwise, and a message must start on the epoch that the
+engine holds from then on. The induction step starts from any state, so it
+covers the wrap from 0xFFFFFFFF and 0xFFFF to 0 and the carry into CYCLE_HI,
+which no simulation reaches. A fault that shows only at a wrap fails the
+induction step and gives no trace from reset.
 
 The carry-save tree is proved at the full size of ofg_acc by
 ``acc_csa_full``, one 3:2 compressor at a time, because a direct comparison of
