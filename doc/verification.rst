@@ -897,13 +897,13 @@ within the cycle. The marked commands of ``csr_order`` and ``csr_urgent`` only
 narrow the inputs, so the properties proved for any doorbell tag hold for
 them as well.
 
-On an 8-core machine at a load of about 10, the script of ``make formal``
-ran the nineteen proofs of commit 2bab2b2 in 49 s two at a time.
-``acc_early`` and ``csr_order`` took 13 s, ``fsb_mapped`` 11 s, the other
-command proofs of ofg_csr 6 s to 8 s, ``acc_csa_full`` 7 s, ``rx_fifo`` 5 s,
-``csr_stats`` and ``trg_halt`` 4 s and each remaining proof 3 s or less. At a
-load of 8 to 10, the command and slot properties took 154 s as one job, which
-is why they are split.
+On an 8-core machine beside a layout run, ``make formal`` ran the nineteen
+proofs of commit 4b97523 in 46 s two at a time. ``csr_order`` took 11 s,
+``acc_early`` 10 s, ``fsb_mapped`` 9 s, the other command proofs of ofg_csr
+6 s to 8 s, ``acc_csa_full`` 7 s, ``rx_fifo`` 5 s, ``csr_stats`` and
+``trg_halt`` 4 s and each remaining proof 3 s or less. At a load of 8 to 10,
+the command and slot properties took 154 s as one job, which is why they are
+split.
 
 The wrap proofs compare ofg_csr and ofg_mdl with a reference that the harness
 keeps. ``csr_stats`` holds 45 reference counters of 32 bits. Each steps by

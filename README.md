@@ -100,7 +100,7 @@ figures are those printed on the first.
 | Exactness | every score bit-exact against the model | bit-exact for all four shapes, and the model's scores equal those of onnxruntime's tree-ensemble regressor | 8822073 | `make test` (top.test_eval_scores, top.test_smoke, model.test_onnx) |
 | Regulation | at most σ + ρt triggers in any t cycles over the regulator sweep | every setting of the sweep within its bound, with `tready` free and held low about a third of the cycles | 8822073 | `make test` (top.test_regulators) |
 | Coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every unit met over 467 tests, lines 97.9% (trg) to 100%, branches 96.7% (msg) to 100%, 52 of 52 cover points of the Verification Plan, section 6 (Cover points) | 8822073 | `make coverage` |
-| Formal | one epoch per message, early decisions that agree with the full score and at most σ + ρt triggers at two trees of depth 2, and at small sizes ordering, exclusive ownership, nothing lost or duplicated and progress within a bound | 19 passed, seventeen unbounded and the carry-save tree complete at 4 operands and, level by level, at its full 32 operands of 22 bits with no wrap of its sum, covering order and no loss or duplication in three FIFOs and the command queue, bank and context ownership, a log record at the FIFO head within two cycles, no trigger or confirm newly presented during a halt on ofg_trg at full size, and the wraps of the statistics counters, the 64-bit cycle count read as CYCLE_LO then CYCLE_HI and the epoch | 2bab2b2 | `make formal` |
+| Formal | one epoch per message, early decisions that agree with the full score and at most σ + ρt triggers at two trees of depth 2, and at small sizes ordering, exclusive ownership, nothing lost or duplicated and progress within a bound | 19 passed, seventeen unbounded and the carry-save tree complete at 4 operands and, level by level, at its full 32 operands of 22 bits with no wrap of its sum, covering order and no loss or duplication in three FIFOs and the command queue, bank and context ownership, a log record at the FIFO head within two cycles, no trigger or confirm newly presented during a halt on ofg_trg at full size, and the wraps of the statistics counters, the 64-bit cycle count read as CYCLE_LO then CYCLE_HI and the epoch | 4b97523 | `make formal` |
 | Mutants | 30 one-line faults, half in control logic, every survivor caught or proved equivalent, at most two waived | 30 rows, 16 in control and 14 in data because the row drawn in place of a data row whose line was removed came out as control, all passed, none waived, M31 proved equivalent by eqy (not run in CI) and M37 by the proof fsb_mapped | 8822073 | `make mutants` |
 | Lint and elaboration | Verilator -Wall and slang with every waiver given a reason, no unintended latch, loop, undriven or multiply driven net | passed | 8822073 | `make lint`, `make elab` |
 | Bank protocol models | each model within five minutes, what it leaves out stated | four models pass, the largest 3,470,816 states in 166 s, their checks and omissions in the Interface Specification, section 11.5 (Protocol check) | b4472b2 | `make model` |
