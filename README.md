@@ -74,7 +74,7 @@ what it needs.
 | `make lint` | Verilator -Wall and slang on the macro and plain-array builds, in CI | Verilator, slang |
 | `make elab` | Yosys elaboration of the whole design and its latch, loop and driver checks, in CI | Yosys with the slang frontend |
 | `make test` | every unit and top-level cocotb suite on fixed seeds with the checkers bound, in CI | Verilator, the Python packages |
-| `make formal` | the 16 SymbiYosys proof jobs of `dv/formal`, in CI | SymbiYosys, Yosys with the slang frontend, bitwuzla, Yices |
+| `make formal` | the 19 SymbiYosys proof jobs of `dv/formal`, in CI | SymbiYosys, Yosys with the slang frontend, bitwuzla, Yices |
 | `make coverage` | every suite with line, branch and cover-property coverage, checked per unit and cover point, in CI | as `make test` |
 | `make mutants` | the 30 rows of `dv/mutants/mutants.tsv`, each against its test, in CI | as `make test` |
 | `make swap` | top.test_swap_safety with 1,000 commits (`make test` runs 40), outside CI | as `make test` |
