@@ -82,8 +82,11 @@ seen from the block.
 stalled. ``tod_ns`` is sampled in the cycle that carries a frame's start
 character, and that sample is the frame's time stamp. All AXI ports follow the
 AXI4 and AXI4-Stream handshake rules. Reads on ``m_axi`` never cross a 4 KB
-boundary and keep at most 16 reads in flight. ``m_axi_rready`` can be held low
-while read data is owed. The write channels carry only decision log records,
+boundary and keep at most 16 reads in flight. During a load the block holds
+``m_axi_rready`` low in some cycles while read data is owed, because the
+loader takes beats at the pace of its table writes. During a canary
+``m_axi_rready`` is high whenever read data is owed, since a vector read is
+issued only when a buffer slot is free (section 11.3). The write channels carry only decision log records,
 with the rules of section 8.3.
 
 The address channels of ``m_axi`` carry the values in the table. Every read
@@ -327,7 +330,9 @@ the beats that follow. The first landing beat never waits for a field. It
 comes at the earliest four cycles after the framer takes the data item with
 the type byte, and when it comes that early, the fields of a template with
 constants land from the next cycle on. A derived entry is landed from the
-instrument state (section 5). Every feature id lands at most once per message.
+instrument state (section 5). A template that lands one feature id from two
+entries fails load check 0x15 (section 10.8), so every feature id lands at
+most once per message.
 
 4.4 Quantizer
 -------------
@@ -712,8 +717,12 @@ leaves of all trees. The profile holds a buy threshold B and a sell threshold
 S, with S < B. The decision on the score is buy when score ≥ B, sell when
 score ≤ S, and none otherwise. A message that is aborted before it is decided,
 of unknown type or without an active bank gets decision none. A message with
-no active bank, of unknown type or refused by a check is decided none after
-its check has fixed the outcome, which can be before its last byte arrives.
+no active bank or of unknown type is decided none six cycles after the framer
+takes the data item that holds its type byte (section 4.5). A message refused
+by a length or template check of section 4.2 is decided none eight cycles
+after that item is taken, whatever the size of its template. Both hold when
+no other decision waits, and neither decision waits for the later bytes of
+the message.
 
 The block keeps a lower bound L and an upper bound U per message. They start at
 the sums of every tree's minimum and maximum leaf, and each exit moves them by
@@ -836,8 +845,7 @@ one taken later in the cycle in which it is taken.
 A decision is admitted as a trigger when all of these hold:
 
 * it is buy or sell,
-* the message is mapped, its slot is enabled, and it carries none of the
-  flags ABORT, UNKNOWN, NO_MODEL or CANARY,
+* the message is mapped and its slot is enabled,
 * the slot's group regulator and the global regulator each hold a token at
   the start of the cycle, before that cycle's refill,
 * the engine is not halted,
@@ -849,6 +857,14 @@ A decision is admitted as a trigger when all of these hold:
 An entry of the table is held from the trigger's admission until the
 handshake of its confirm or cancel record, and a decision offered from the
 next cycle on can use it.
+
+A message of unknown type, without an active bank or aborted before its
+decision is taken is decided none, and a canary vector makes no decision, so
+none of them is offered. A buy or sell taken in or before the cycle of its
+message's abort stands. It is offered and admitted by the list above, also
+when its key lookup returns after the abort, and its log record carries the
+ABORT flag. The frame of an aborted message is bad, so a trigger that has
+left gets a cancel (section 7.4).
 
 At most one decision is offered per cycle, and a second decision ready in
 the same cycle is offered in a later one. A decision whose key lookup has
@@ -1142,8 +1158,8 @@ ignored. An access to an unlisted address returns SLVERR, a read of it returns
      - RW
      - 0x00040010
      - hdr_len 7:0, seq_off 15:8, seq_width 19:16, type_off 31:24 (0 to 15).
-       A write with type_off above 15 returns SLVERR and leaves FEED
-       unchanged
+       A write that would leave type_off above 15 returns SLVERR and
+       leaves FEED unchanged
    * - 0x0204
      - UDP_PORT
      - RW
@@ -1218,7 +1234,11 @@ edge is received with the new FEED, UDP_PORT, VLAN, GROUP_EN and GROUP0 to
 GROUP7. A frame in progress at the write, or a datagram still in the payload
 FIFO, can be handled with the old values, the new ones or both.
 
-A write changes only the bytes whose wstrb bit is set. The push of a
+A write changes only the bytes whose wstrb bit is set. The range checks of
+FEED and LOG_RD_INDEX apply to the value the register would hold after the
+write, with the bytes whose wstrb bit is clear taken from the current value.
+A type_off above 15 in a byte that is not strobed is therefore not written
+and refuses nothing, and a write that fails its check changes no byte. The push of a
 DOORBELL write and the ring restart of a LOG_SIZE write take place whatever
 wstrb holds. A write to a register of access RO, or RO with pop, is answered
 OKAY and has no effect. A read of DOORBELL returns 0 with OKAY and pushes
@@ -1494,8 +1514,10 @@ record is written to, and LOG_RD_INDEX is the slot the host reads next. The
 records from LOG_RD_INDEX up to LOG_WR_INDEX (modulo LOG_SIZE) are in memory
 and may be read. The write index moves only when the write response of a burst
 arrives with OKAY, so every record before it has been written. The host frees
-slots by writing LOG_RD_INDEX. A write whose bits 23:0 are at or above
-LOG_SIZE returns SLVERR and leaves LOG_RD_INDEX unchanged. The phase bit
+slots by writing LOG_RD_INDEX. A write that would leave bits 23:0 at or above
+LOG_SIZE returns SLVERR and leaves LOG_RD_INDEX unchanged (section 8). On a
+16-slot ring with LOG_RD_INDEX at 0, a write of 0x105 with wstrb 0001 sets it
+to 5. The phase bit
 lets the host find new records by polling memory instead of LOG_WR_INDEX.
 
 Logging is started by writing LOG_BASE_LO, LOG_BASE_HI and LOG_SIZE, then
@@ -1714,7 +1736,8 @@ otherwise. The codes are listed in the table.
      - Argument out of range
    * - 0x04
      - UNSUPPORTED
-     - Command reserved in this build
+     - Reserved and never returned by this build, in which opcodes 1 to 9
+       are all implemented
    * - 0x10 to 0x1F
      - Load errors
      - Section 10.8. A canary whose vector read returns SLVERR or DECERR
@@ -1992,9 +2015,10 @@ whatever the later ones are.
        among the records below the group's node count, bits 31:23 of those
        records 0, and records at or beyond the node count 0
    * - 0x19
-     - Leaves: in every tree the value minus its distance to the minimum is
-       one constant, the value plus its distance to the maximum is one
-       constant, and both smallest distances are 0
+     - Leaves: bits 63:48 of every leaf word 0, and in every tree the value
+       minus its distance to the minimum is one constant, the value plus its
+       distance to the maximum is one constant, and both smallest distances
+       are 0
    * - 0x1A
      - Every feature that drives nodes is delivered by every valid type's
        template, as a landing field, a derived entry or a constant
@@ -2377,8 +2401,7 @@ The table gives the outcome wherever two requests can meet on one resource.
        none given by an abort can be taken in the same cycle as another
        decision, and it is not offered. The same holds for the decision none
        of a message with no active bank, of unknown type or refused by a
-       check, which is taken after its check has fixed the outcome and can
-       come before its last byte arrives (section 6.3).
+       check, which is taken in the cycle that section 6.3 gives.
    * - Log writes against image or canary reads on ``m_axi``
      - Writes use AW, W and B and reads use AR and R, so neither waits for the
        other. Their order in host memory is free.

@@ -108,6 +108,13 @@ sections that no test reaches are listed in ``dv/known_issues.txt`` under
        through IRQ_STATUS and CREDIT only by a strobed byte, CANARY_CHECKED
        after a mismatch in the middle of a run, and load check 0x13 at the
        ends of the 24-bit range and with S equal to B
+   * - ``top.test_spec_readings``
+     - 2 to 10
+     - Range checks of FEED and LOG_RD_INDEX on the merged value of a
+       partial ``wstrb``, load codes 0x19 for leaf bits 63:48 and 0x15 for a
+       feature id landed twice, no UNSUPPORTED status for any opcode, the
+       decision cycle of refused messages, a buy that waits for its key
+       lookup in a cut frame, and ``m_axi_rready`` during loads and canaries
 
 Two modules check the requirements that the other modules reach only in
 part. They are listed in the table.
