@@ -115,6 +115,14 @@ sections that no test reaches are listed in ``dv/known_issues.txt`` under
        feature id landed twice, no UNSUPPORTED status for any opcode, the
        decision cycle of refused messages, a buy that waits for its key
        lookup in a cut frame, and ``m_axi_rready`` during loads and canaries
+   * - ``top.test_spec_audit_gaps``
+     - 7, 9 and 11
+     - A trigger of the next frame that leaves ahead of the last trigger of
+       the current frame, with the current frame's confirm and cancel
+       records held behind it until the next frame's status is known, and a
+       BAD_OPCODE doorbell swept across the edge of a canary word, which
+       enters at c + 4 behind the BAD_OPCODE word when both would enter
+       together
 
 Two modules check the requirements that the other modules reach only in
 part. They are listed in the table.
