@@ -238,7 +238,7 @@ class Timeline:
         landings = [self._landings(message.plan, item_cycle) for message in live]
         rows, table = self._lanes(live, landings)
         paths = self._paths(live, rows, table)
-        for message, landed, path in zip(live, landings, paths):
+        for message, (landed, _derived), path in zip(live, landings, paths):
             exits, placed = self._exits(self._layout(message.plan.profile), path)
             finite = [window[1] for window in exits.values() if window is not None]
             if finite:
@@ -255,7 +255,8 @@ class Timeline:
 
     # landings (Interface Specification, sections 4.3, 4.5 and 5.3) -----------
     def _landings(self, plan, item_cycle):
-        """Cycle window (lo, hi) of every feature the message lands."""
+        """Cycle window (lo, hi) of every feature the message lands, and the
+        features of its derived beat."""
         entries = plan.entries
 
         def item_of(byte):
@@ -300,6 +301,7 @@ class Timeline:
         # select needs it
         derived = [entry for entry in entries
                    if entry.kind == KIND_DERIVED and entry.feature in plan.values]
+        beat = set()
         if ROLE_KEY in roles:
             key = roles[ROLE_KEY]
             needs = [key]
@@ -314,37 +316,41 @@ class Timeline:
             high = max([low] + [end + DERIVED_DELAY for end in waiting])
             for entry in derived:
                 windows[entry.feature] = (low, high)
+                beat.add(entry.feature)
             update = max(roles.values()) + DERIVED_DELAY
             self.passes = [end for end in self.passes if end >= key - SETTLE]
             self.passes.append(max(high if derived else low, update))
-        return windows
+        return windows, beat
 
     # lanes (section 6.2) ------------------------------------------------------
     def _lanes(self, live, landings):
         """Compare windows (lo, hi) of every landing on every lane, as a table
-        with one row per landing cycle, one per held landing and a last row
-        for features that never land, and the row of every landed feature by
-        message.
+        with one row per landing cycle and kind, one per held landing and a
+        last row for features that never land, and the row of every landed
+        feature by message.
 
-        A lane compares one record per cycle, the earliest landing first. The
-        order of records that land in one cycle on one lane is not given, so
-        each of them gets the whole run of cycles the landing takes there.
-        All lanes are stepped together, one landing cycle at a time.
+        A lane compares one record per cycle, the earliest landing first, and
+        of the landings of one cycle the fields and constants ahead of the
+        derived features. The order of records of one kind that land in one
+        cycle on one lane is not given, so each of them gets the whole run of
+        cycles those records take there. All lanes are stepped together, one
+        landing cycle and kind at a time.
         """
         sizes = {}
         fresh = []
         spots = []
-        for message, landed in zip(live, landings):
+        for message, (landed, derived) in zip(live, landings):
             counts = self._layout(message.plan.profile).counts
             points = {}
             windows = {}
             for feature, (low, high) in landed.items():
                 if low == high:
-                    points[feature] = low
-                    if low in sizes:
-                        sizes[low] = sizes[low] + counts[feature]
+                    key = (low, int(feature in derived))
+                    points[feature] = key
+                    if key in sizes:
+                        sizes[key] = sizes[key] + counts[feature]
                     else:
-                        sizes[low] = counts[feature]
+                        sizes[key] = counts[feature]
                 else:
                     windows.setdefault((low, high), []).append(feature)
             held = {}
@@ -354,44 +360,52 @@ class Timeline:
                 fresh.append(Held(low, high, left.copy()))
             spots.append((points, held))
 
-        cycles = sorted(sizes)
-        table = self._scan(cycles, [sizes[cycle] for cycle in cycles], fresh)
-        order = {cycle: index for index, cycle in enumerate(cycles)}
+        keys = sorted(sizes)
+        table = self._scan(keys, [sizes[key] for key in keys], fresh)
+        order = {key: index for index, key in enumerate(keys)}
         rows = []
         for points, held in spots:
-            row = {feature: order[cycle] for feature, cycle in points.items()}
+            row = {feature: order[key] for feature, key in points.items()}
             for index, features in held.items():
                 for feature in features:
-                    row[feature] = len(cycles) + index
+                    row[feature] = len(keys) + index
             rows.append(row)
         return rows, table
 
-    def _scan(self, cycles, sizes, fresh):
-        """Step every lane through the landing cycles of one frame.
+    def _scan(self, keys, sizes, fresh):
+        """Step every lane through the landing cycles of one frame, the runs
+        of fields and constants of a cycle ahead of its derived runs.
 
-        A held landing may come ahead of every run that lands within its
-        window, and it is counted in the lane's latest free cycle once the
-        window has passed. A held landing of this frame waits for the lane's
-        busy end at its latest landing and for every other held landing that
-        may come ahead of it.
+        Held landings are derived beats. One may come ahead of every derived
+        run that lands within its window, and of every field run after its
+        first cycle, and it is counted in the lane's latest free cycle once
+        the window has passed. A held landing of this frame waits for the
+        lane's busy end at its latest landing and for every other held
+        landing that may come ahead of it.
         """
         free_lo, free_hi = self.free_lo, self.free_hi
         held = [item for item in self.held if item.live] + fresh
         before = [item.left for item in held]
         waiting = list(fresh)
-        table = np.empty((len(cycles) + len(fresh) + 1, LANES, 2), dtype=np.int64)
+        table = np.empty((len(keys) + len(fresh) + 1, LANES, 2), dtype=np.int64)
 
         # runs in landing order
-        if cycles:
+        if keys:
             sizes = np.array(sizes)
             active = sizes > 0
             last = sizes - 1
-        for index, cycle in enumerate(cycles):
+        field_runs, field_cycle = None, None
+        for index, (cycle, derived) in enumerate(keys):
             if waiting:
                 for item in [item for item in waiting if item.high < cycle]:
                     item.latest = free_hi
                     waiting.remove(item)
             runs = active[index]
+
+            # A held landing that may come ahead of this cycle's field runs is
+            # already in their lanes' free cycle, so it is not added again to
+            # a derived run behind them.
+            charged = field_runs if derived and field_cycle == cycle else None
             ahead = None
             for item in held:
                 if item.high < cycle:
@@ -402,8 +416,11 @@ class Timeline:
                                                free_hi)
                             item.left = np.where(counted, 0, item.left)
                             item.live = bool(item.left.any())
-                elif item.low <= cycle:
-                    ahead = item.left if ahead is None else ahead + item.left
+                elif item.low < cycle or (derived and item.low == cycle):
+                    left = item.left
+                    if charged is not None and item.low < cycle:
+                        left = np.where(charged, 0, left)
+                    ahead = left if ahead is None else ahead + left
             start_lo = np.maximum(free_lo, cycle)
             start_hi = np.maximum(free_hi, cycle)
             if ahead is not None:
@@ -413,6 +430,8 @@ class Timeline:
             size = sizes[index]
             free_lo = np.where(runs, start_lo + size, free_lo)
             free_hi = np.where(runs, start_hi + size, free_hi)
+            if not derived:
+                field_runs, field_cycle = runs, cycle
         for item in waiting:
             item.latest = free_hi
 
@@ -425,8 +444,8 @@ class Timeline:
             high = np.maximum(item.latest, item.high) + (before[len(held) - len(fresh) + index] - 1)
             if others is not None:
                 high += others
-            table[len(cycles) + index, :, 0] = item.low
-            table[len(cycles) + index, :, 1] = high
+            table[len(keys) + index, :, 0] = item.low
+            table[len(keys) + index, :, 1] = high
             item.latest = None
         table[-1] = UNLANDED
 

@@ -227,3 +227,83 @@ def test_derived_feature_exits_last():
             [7, (8, 11)[type_index]]
         assert message.decision == 1
         assert early_bounds(message) == expected, type_index
+
+
+# ----------------------------------------------------------------------------
+# Fields and derived features landing in one cycle
+# ----------------------------------------------------------------------------
+# Group 0 holds a solid tree on derived feature D (tree 0) and one on field Y
+# (tree 1), the filler trees between or after them. The key closes item 7,
+# and D lands three cycles after the key, in the cycle of Y from item 10.
+# With D, filler, Y the runs of D and Y meet on lanes 9 to 14, where Y takes
+# the first cycle, and tree 1 exits one cycle ahead of tree 0. With D, Y,
+# filler they share no lane and exit together.
+D_FEATURE, Y_FEATURE, Z_FEATURE = 1, 2, 4
+SHARED = [D_FEATURE, FILLER, Y_FEATURE]
+APART = [D_FEATURE, Y_FEATURE, FILLER]
+
+
+def lane_profile(leaves, second_field=False):
+    """Trees 0 and 1 on D and Y with right leaves from leaves, and a type
+    with the key, Y, D and the filler. With second_field, tree 0 is on Z,
+    a second field of Y's item, instead of D."""
+    first = Z_FEATURE if second_field else D_FEATURE
+    special = {0: solid_tree(first, leaves[0], threshold=-1),
+               1: solid_tree(Y_FEATURE, leaves[1], threshold=-1)}
+    entries = [field_entry(40, 4, feature=KEY_FEATURE, land=False, role=ROLE_KEY)]
+    if second_field:
+        entries.append(field_entry(62, 1, feature=Z_FEATURE, signed=True))
+    entries += [field_entry(63, 1, feature=Y_FEATURE, signed=True), derived_entry(0, D_FEATURE),
+                constant_entry(0, FILLER)]
+    profile = shape0_profile(special, [], buy=1000)
+    profile.types = [MessageType(0x75, entries)] + [None] * 15
+    return profile
+
+
+def lane_message(profile, order, seed):
+    engine = Engine()
+    image, _placement = build_image(profile, order=order)
+    assert engine.load(0, image) == p.OFG_ST_OK
+    engine.commit(0, tag=1, force=True)
+    fill = {Y_FEATURE: 5, Z_FEATURE: 5}
+    return one_message(engine, profile, 0, BODY_LENGTH, fill, random.Random(seed))
+
+
+@pytest.mark.parametrize("leaves, expected", [
+    ((0, 1000), (True, True)),
+    ((1000, 0), (False, False)),
+], ids=["field decides", "derived decides"])
+def test_fields_ahead_of_derived_in_shared_lanes(leaves, expected):
+    """Y goes ahead of D on the lanes they share, so a decision fixed by Y
+    is early and one fixed by D is taken at the last exit."""
+    profile = lane_profile(leaves)
+    message = lane_message(profile, SHARED, seed=21)
+    assert message.decision == 1
+    assert early_bounds(message) == expected
+    landed = message.outcome.landings
+    assert landed[D_FEATURE] == landed[Y_FEATURE]
+    exits = message.outcome.exits
+    assert exits[1][1] + 1 == exits[0][0] == exits[0][1]
+    if expected[0]:
+        assert message.early_bound == 1000
+
+
+@pytest.mark.parametrize("leaves", [(0, 1000), (1000, 0)],
+                         ids=["field decides", "derived decides"])
+def test_lane_order_without_shared_lanes(leaves):
+    """D and Y in lanes of their own exit together, so the decision is
+    taken at the last exit whichever tree fixes it."""
+    message = lane_message(lane_profile(leaves), APART, seed=22)
+    assert message.decision == 1
+    assert early_bounds(message) == (False, False)
+    exits = message.outcome.exits
+    assert exits[0] == exits[1] and exits[0][0] == exits[0][1]
+
+
+def test_fields_of_one_landing_keep_open_order():
+    """Y and Z land in one beat of one message and meet on shared lanes.
+    Their order is not given, so a decision fixed by Y may be early."""
+    profile = lane_profile((0, 1000), second_field=True)
+    message = lane_message(profile, [Z_FEATURE, FILLER, Y_FEATURE], seed=23)
+    assert message.decision == 1
+    assert early_bounds(message) == OPEN[:2]
