@@ -996,7 +996,9 @@ the first beat four cycles after the type byte's item, and fields land two
 cycles after their item, never ahead of the constants or an earlier field
 and at most eight entries per cycle. Derived features land three cycles after
 the key, or after the price when a select needs it. Each lane compares one
-record per cycle, the earliest landing first, a tree exits four cycles after
+record per cycle, the earliest landing first. Of the landings of one cycle,
+the fields and constants take the first cycles of the lane and the derived
+features follow, whichever message is older. A tree exits four cycles after
 the last record of its path, and each leaf memory of a group exits one tree
 per cycle, of the oldest message first and then the lowest tree. Lanes and
 leaf memories carry the records and exits of earlier messages. A frame that
@@ -1014,15 +1016,18 @@ what the helper assumes for them.
    * - Open cycle
      - Rule in the helper
      - Interface Specification
-   * - Records of one landing that share a lane
+   * - Records of one kind (fields and constants, or derived features) that
+       land in one cycle and share a lane
      - The order is not given, so each record may take any cycle of the run
-       that the landing takes in the lane
+       that these records take in the lane
      - Section 6.2
    * - Derived beat behind passes of earlier messages
      - From three cycles after the key or price up to three cycles after the
        end of the last earlier pass still running when the key lands. A pass
        ends three cycles after the message's derived beat or its last key,
-       price or size field, whichever is later
+       price or size field, whichever is later. Such a beat can go ahead of
+       the fields and constants of a cycle only when that cycle is later than
+       its earliest landing
      - Section 5.3
    * - Framer stalls, back-pressure on a template entry, and a first landing
        beat later than four cycles after the type byte's item
@@ -1031,11 +1036,15 @@ what the helper assumes for them.
 
 ``model.test_resolution`` checks the helper on decisive fields in one
 data item and in two, on a decision held in a leaf memory until the last exit
-of a later item, and on a derived feature that exits after a field of the
-next item. ``top.test_spec_eval::test_decisive_features_by_item`` checks
-decisive fields in one item and in two, in frames started in lane 0 and in
-lane 4, and ``top.test_port_timing`` checks the landing and exit cycles at the
-ports.
+of a later item, on a derived feature that exits after a field of the next
+item, and on a field and a derived feature that land in one cycle, with and
+without a shared lane. It also checks that two fields of one landing on
+shared lanes leave the bit open.
+``top.test_spec_eval::test_decisive_features_by_item`` checks decisive fields
+in one item and in two, in frames started in lane 0 and in lane 4,
+``top.test_port_timing`` checks the landing and exit cycles at the ports, and
+``top.test_lane_order`` checks the order of fields and derived features of
+one cycle in a shared lane.
 
 10. Simulator start
 ===================
