@@ -1349,13 +1349,12 @@ checker asserts one map result per context.
 
 The evaluator takes one message in four cycles (Microarchitecture, section
 4.2). Messages shorter than 32 bytes sent back to back arrive faster than
-that and queue, so they exceed the latency target
-(``design::latency_short_messages``). ``top.test_latency`` measures only up
-to the line rate of 32-byte messages, and ``top.test_latency_short`` measures
-two short-message cases by the definition of section 12.1. Both tests fail
-and are listed in ``dv/known_issues.txt`` under their test names. The table
-gives the worst latencies printed by ``make test`` (top.test_latency_short)
-on commit 2e2533b.
+that and queue, so they exceed the latency target. ``top.test_latency``
+measures only up to the line rate of 32-byte messages, and
+``top.test_latency_short`` measures two short-message cases by the definition
+of section 12.1. Both tests fail and are listed in ``dv/known_issues.txt``
+under their test names. The table gives the worst latencies printed by
+``make test`` (top.test_latency_short) on commit 2e2533b.
 
 .. list-table::
    :header-rows: 1
