@@ -76,9 +76,10 @@ check, with the values the specification gives at their limits.
 
 An audit module takes the rules of a range of sections of the Interface
 Specification one by one and checks those that the other modules reach only
-in part. The audit modules are listed in the table. The rules of those
-sections that no test reaches are listed in ``dv/known_issues.txt`` under
-``audit::``.
+in part. The audit modules, and ``top.test_lane_order``, which checks the
+lane order of section 6.2 at the ports, are listed in the table. The rules of
+those sections that no test reaches are listed in ``dv/known_issues.txt``
+under ``audit::``.
 
 .. list-table::
    :header-rows: 1
@@ -113,8 +114,9 @@ sections that no test reaches are listed in ``dv/known_issues.txt`` under
      - Range checks of FEED and LOG_RD_INDEX on the merged value of a
        partial ``wstrb``, load codes 0x19 for leaf bits 63:48 and 0x15 for a
        feature id landed twice, no UNSUPPORTED status for any opcode, the
-       decision cycle of refused messages, a buy that waits for its key
-       lookup in a cut frame, and ``m_axi_rready`` during loads and canaries
+       decision cycle of refused messages, a buy taken ahead of its key
+       lookup and of the abort of its cut frame, which is admitted and
+       cancelled, and ``m_axi_rready`` during loads and canaries
    * - ``top.test_spec_audit_gaps``
      - 7, 9 and 11
      - A trigger of the next frame that leaves ahead of the last trigger of
@@ -143,9 +145,9 @@ part. They are listed in the table.
      - The host commands with the argument values of the requirements (a
        load of 98,304 bytes refused with 0x11, a canary of 256 vectors, a
        commit at sequence 88412730, σ = 8 and ρ = 8/40 under a burst), the
-       32 settings of the regulator sweep (every σ from 1 to 16 at both rates) on the global regulator, a key
-       map with all 8,192 entries in use and a ninth key of one bucket pair
-       refused, and trigger cycles and stall counters unchanged while log
+       32 settings of the regulator sweep (every σ from 1 to 16 at both
+       rates) on the global regulator, a key map with all 8,192 entries in
+       use and a ninth key of one bucket pair refused, and trigger cycles and stall counters unchanged while log
        records are dropped for a full ring or a full record FIFO
 
 The top-level build makes only the ports of ``ofg_top`` visible to the tests.
@@ -153,9 +155,11 @@ The top-level build makes only the ports of ``ofg_top`` visible to the tests.
 The cycle figures of the specification for field, constant and derived
 feature landing, tree exits, trigger offer and admission, the outstanding
 table, the STATUS read and a canary abandoned after a read error were written
-from the RTL, and the status word edges of an idle block and the cycle at
-which ``reg_set`` takes effect from runs of the design. Their tests therefore
-check the design against its own figures. ``top.test_port_timing`` checks each of them at the ports.
+from the RTL, and ``top.test_port_timing`` checks them at the ports. The
+status word edges of an idle block, the cycle at which ``reg_set`` takes
+effect and the decision cycle of a refused message were measured on the
+design, and ``top.test_spec_gaps`` and ``top.test_spec_readings`` check them.
+These tests therefore check the design against its own figures.
 Trigger latency and the admission cycle are measured as section 12 describes,
 and the receive checks at the ends of their ranges as section 13 describes.
 
@@ -903,8 +907,8 @@ The properties of ``csr_cmd`` and ``csr_owner`` hold at reset, and the step
 of each job rests only on states in which both sets held a cycle earlier, so
 together they hold in every reachable state. Their job scripts move the
 other side's assertions into delayed assumptions with ``chformal`` and check
-the number on each side with ``select -assert-count``. The delay needs ``chformal -skip 1`` as well,
-because the early pass of sby otherwise moves a delayed assumption back into
+the number on each side with ``select -assert-count``. The delay needs
+``chformal -skip 1`` as well, because the early pass of sby otherwise moves a delayed assumption back into
 its own cycle, and the two proofs would then pass for a property that does not
 hold. ``csr_owner`` proves that each queued command's slot records that
 command as its owner, and ``csr_slot`` derives the pairwise slot check from it
@@ -1043,8 +1047,8 @@ shared lanes leave the bit open.
 ``top.test_spec_eval::test_decisive_features_by_item`` checks decisive fields
 in one item and in two, in frames started in lane 0 and in lane 4,
 ``top.test_port_timing`` checks the landing and exit cycles at the ports, and
-``top.test_lane_order`` checks the order of fields and derived features of
-one cycle in a shared lane.
+``top.test_lane_order`` checks the order of landings of one cycle in a shared
+lane (section 1).
 
 10. Simulator start
 ===================
@@ -1297,9 +1301,9 @@ changed for it.
 A buy or sell taken after its key lookup has returned is offered in the cycle
 in which it is taken, whatever its derived features still wait for, so its
 ``tvalid`` rises in the next cycle (Interface Specification, section 7.2).
-``top.test_spec_admission`` checks this at the ports. The decision cycle of every message comes from its log record and is
-placed on the port cycles by a read of CYCLE_LO whose address handshake the
-test sees at the port. Every trigger of a decision taken 12 cycles or more
+``top.test_spec_admission`` checks this at the ports. The decision cycle of
+every message comes from its log record and is placed on the port cycles by a
+read of CYCLE_LO whose address handshake the test sees at the port. Every trigger of a decision taken 12 cycles or more
 after the word with the key's last byte must raise ``tvalid`` in the next
 cycle. The margin covers the key's landing about five cycles after that word
 and the map stages behind it. The tests are listed in the table.
