@@ -1294,9 +1294,8 @@ csr checker. None of these has a counterpart in simulation.
 
 The table lists the proofs, their configuration and what the engine
 establishes. pdr and k-induction proofs hold in every reachable state. The
-acc, csr and ``mdl_wrap`` inductions run at depth 1 and ``csr_stats`` at
-depth 2, so a fault there shows as a failed induction step and not as a trace
-from reset.
+inductions run at the depth that the Engine column gives, so a fault there
+shows as a failed induction step and not as a trace from reset.
 
 .. list-table::
    :header-rows: 1
@@ -1331,7 +1330,7 @@ from reset.
        Each compressor is exact while its words add to less than
        2\ :sup:`22`, and the operands of ofg_acc_bound stay below
        2\ :sup:`16`, so the sum has no wrap.
-     - bitwuzla, combinational, complete
+     - bitwuzla, combinational, level by level
    * - ``trg_bucket``
      - One ``ofg_trg_bucket`` behind an output stage that presents triggers,
        confirms and cancels and holds one waiting trigger, with ``reg_set``

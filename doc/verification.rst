@@ -881,8 +881,8 @@ which closes the command proofs of ofg_csr where yices and boolector ran past
      - Carry-save tree of ofg_acc against a plain sum, 4 operands of 19 bits
      - Combinational, complete
 
-The five csr proofs share one harness, and each of its assertions is proved
-by exactly one of them. The table below gives the properties that each proof
+The five command proofs of ofg_csr share one harness, and each of its
+assertions is proved by exactly one of them. The table below gives the properties that each proof
 takes as assumptions, every one of them proved by another job.
 
 .. list-table::
@@ -920,28 +920,20 @@ On an 8-core machine beside a layout run, ``make formal`` ran the nineteen
 proofs of commit 4b97523 in 46 s two at a time. ``csr_order`` took 11 s,
 ``acc_early`` 10 s, ``fsb_mapped`` 9 s, the other command proofs of ofg_csr
 6 s to 8 s, ``acc_csa_full`` 7 s, ``rx_fifo`` 5 s, ``csr_stats`` and
-``trg_halt`` 4 s and each remaining proof 3 s or less. At a load of 8 to 10,
-the command and slot properties took 154 s as one job, which is why they are
-split.
+``trg_halt`` 4 s and each remaining proof 3 s or less. The command and slot
+properties are split because as one job they took 154 s at a load of 8 to 10
+on the tree of commit 378998e, a run that no make target recorded.
 
-The wrap proofs compare ofg_csr and ofg_mdl with a reference that the harness
-keeps. ``csr_stats`` holds 45 reference counters of 32 bits. Each steps by
-its event registered once, and the log written counter steps by the records
-of the write response (``log_csr_written``). The status word and refusal
-events are read from the command block inside ofg_csr, because no port
-carries them. Every counter must equal its reference, and a STATS read must
-return the reference count of its handshake cycle, or 0 for counters 45 to 63.
-``csr_cycle`` holds a 64-bit cycle count and the count that the last
-CYCLE_LO read saw. A CYCLE_LO read must return bits 31:0 of the count in its
-handshake cycle, and a CYCLE_HI read bits 63:32 of the count that the CYCLE_LO
-read before it saw. ``mdl_wrap`` takes a switch to be a message start at
-which ENGINE bit 3 falls, because no model command runs in a cycle with a
-message start. The epoch must step by one modulo 2\ :sup:`16` after a switch
-and stay unchanged otherwise, and a message must start on the epoch that the
-engine holds from then on. The induction step starts from any state, so it
+The wrap proofs ``csr_stats``, ``csr_cycle`` and ``mdl_wrap`` compare ofg_csr
+and ofg_mdl with a reference that the harness keeps, and their properties are
+given in the Microarchitecture, section 6. ``csr_stats`` reads the status
+word and refusal events from the command block inside ofg_csr, because no
+port carries them, and steps the log written counter by the records of the
+write response (``log_csr_written``). ``mdl_wrap`` takes a switch to be a
+message start at which ENGINE bit 3 falls, because no model command runs in a
+cycle with a message start. The induction step starts from any state, so it
 covers the wrap from 0xFFFFFFFF and 0xFFFF to 0 and the carry into CYCLE_HI,
-which no simulation reaches. A fault that shows only at a wrap fails the
-induction step and gives no trace from reset.
+which no simulation reaches.
 
 The carry-save tree is proved at the full size of ofg_acc by
 ``acc_csa_full``, one 3:2 compressor at a time, because a direct comparison of
