@@ -86,8 +86,8 @@ boundary and keep at most 16 reads in flight. During a load the block holds
 ``m_axi_rready`` low in some cycles while read data is owed, because the
 loader takes beats at the pace of its table writes. During a canary
 ``m_axi_rready`` is high whenever read data is owed, since a vector read is
-issued only when a buffer slot is free (section 11.3). The write channels carry only decision log records,
-with the rules of section 8.3.
+issued only when a buffer slot is free (section 11.3). The write channels
+carry only decision log records, with the rules of section 8.3.
 
 The address channels of ``m_axi`` carry the values in the table. Every read
 and every write uses ID 0, so the host memory returns read data and write
@@ -838,9 +838,7 @@ arrived after its message's key), and for one cycle when the pass ahead of it
 writes the slot it has found. A message without a key field, of unknown type
 or without an active bank is unmapped, and its lookup returns before any
 decision of the message can be taken. A message that ends before its key
-field lands is unmapped, and its lookup returns after its end. A buy or sell
-taken before its lookup returns is offered in the cycle of the return, and
-one taken later in the cycle in which it is taken.
+field lands is unmapped, and its lookup returns after its end.
 
 A decision is admitted as a trigger when all of these hold:
 
@@ -858,10 +856,8 @@ An entry of the table is held from the trigger's admission until the
 handshake of its confirm or cancel record, and a decision offered from the
 next cycle on can use it.
 
-A message of unknown type, without an active bank or aborted before its
-decision is taken is decided none, and a canary vector makes no decision, so
-none of them is offered. A buy or sell taken in or before the cycle of its
-message's abort stands. It is offered and admitted by the list above, also
+A canary vector makes no decision and is never offered. A buy or sell taken
+in or before the cycle of its message's abort stands. It is offered and admitted by the list above, also
 when its key lookup returns after the abort, and its log record carries the
 ABORT flag. The frame of an aborted message is bad, so a trigger that has
 left gets a cancel (section 7.4).
@@ -1238,12 +1234,12 @@ A write changes only the bytes whose wstrb bit is set. The range checks of
 FEED and LOG_RD_INDEX apply to the value the register would hold after the
 write, with the bytes whose wstrb bit is clear taken from the current value.
 A type_off above 15 in a byte that is not strobed is therefore not written
-and refuses nothing, and a write that fails its check changes no byte. The push of a
-DOORBELL write and the ring restart of a LOG_SIZE write take place whatever
-wstrb holds. A write to a register of access RO, or RO with pop, is answered
+and refuses nothing, and a write that fails its check changes no byte. The
+push of a DOORBELL write and the ring restart of a LOG_SIZE write take place
+whatever wstrb holds. A write to a register of access RO, or RO with pop, is answered
 OKAY and has no effect. A read of DOORBELL returns 0 with OKAY and pushes
-nothing, and only a read of STATUS removes a status word. Bits that the table does not name are reserved. They
-read 0, and writing them has no effect.
+nothing, and only a read of STATUS removes a status word. Bits that the table
+does not name are reserved. They read 0, and writing them has no effect.
 
 8.1 Statistics
 --------------
@@ -1517,8 +1513,8 @@ arrives with OKAY, so every record before it has been written. The host frees
 slots by writing LOG_RD_INDEX. A write that would leave bits 23:0 at or above
 LOG_SIZE returns SLVERR and leaves LOG_RD_INDEX unchanged (section 8). On a
 16-slot ring with LOG_RD_INDEX at 0, a write of 0x105 with wstrb 0001 sets it
-to 5. The phase bit
-lets the host find new records by polling memory instead of LOG_WR_INDEX.
+to 5. The phase bit lets the host find new records by polling memory instead
+of LOG_WR_INDEX.
 
 Logging is started by writing LOG_BASE_LO, LOG_BASE_HI and LOG_SIZE, then
 LOG_CTRL.enable. Writing LOG_SIZE sets LOG_WR_INDEX and LOG_RD_INDEX to 0 and
