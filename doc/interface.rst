@@ -857,9 +857,9 @@ handshake of its confirm or cancel record, and a decision offered from the
 next cycle on can use it.
 
 A canary vector makes no decision and is never offered. A buy or sell taken
-in or before the cycle of its message's abort stands. It is offered and admitted by the list above, also
-when its key lookup returns after the abort, and its log record carries the
-ABORT flag. The frame of an aborted message is bad, so a trigger that has
+in or before the cycle of its message's abort stands. It is offered and
+admitted by the list above, also when its key lookup returns after the abort,
+and its log record carries the ABORT flag. The frame of an aborted message is bad, so a trigger that has
 left gets a cancel (section 7.4).
 
 At most one decision is offered per cycle, and a second decision ready in
@@ -1236,8 +1236,8 @@ write, with the bytes whose wstrb bit is clear taken from the current value.
 A type_off above 15 in a byte that is not strobed is therefore not written
 and refuses nothing, and a write that fails its check changes no byte. The
 push of a DOORBELL write and the ring restart of a LOG_SIZE write take place
-whatever wstrb holds. A write to a register of access RO, or RO with pop, is answered
-OKAY and has no effect. A read of DOORBELL returns 0 with OKAY and pushes
+whatever wstrb holds. A write to a register of access RO, or RO with pop, is
+answered OKAY and has no effect. A read of DOORBELL returns 0 with OKAY and pushes
 nothing, and only a read of STATUS removes a status word. Bits that the table
 does not name are reserved. They read 0, and writing them has no effect.
 
