@@ -135,9 +135,8 @@ The findings of the architecture review are listed in the table.
        drain bound on. ``top.test_review_cases::test_stall_delay_short_stall``
        and ``test_stall_delay_long_stall`` compare every trigger with the same
        datagrams sent without the stall. They fail and are listed as known
-       issues. Behind the stall the
-       triggers move three cycles more than counter 15 counts, up to the
-       frame boundaries, which matches a backlog in the ring of msg
+       issues. Behind the stall the triggers move three cycles more than
+       counter 15 counts, up to the frame boundaries, which matches a backlog in the ring of msg
        (Microarchitecture, section 2.2) that the interface specification
        does not account for.
 
@@ -524,14 +523,13 @@ status of its own frame, and the resume test must check that it does.
        the four-cycle bound of section 8.1 runs from that cycle. Refusals for
        other reasons do not hold it. Decisions are offered at most one per
        cycle, so the delay ends with the first gap in the halted refusals.
-     - ``top.test_spec_halt``, with decisions offered in consecutive cycles
-       from the halt's first cycle on. This checks the case in part. A
-       refusal for another reason can come only after ``eng_resume``, so it
-       meets a pending withdrawal only when decisions are refused as halted
-       in every cycle from the halt's first cycle to the resume. No test
-       offers decisions that densely. The formal job ``trg_halt`` proves on
-       ofg_trg, with every input free, that the halted event follows the
-       rule, other refusals included.
+     - The formal job ``trg_halt``, which proves on ofg_trg with every input
+       free that the halted event follows the rule, other refusals included,
+       and ``top.test_spec_halt``, with decisions offered in consecutive
+       cycles from the halt's first cycle on. A refusal for another reason
+       can come only after ``eng_resume``, so at the ports it meets a pending
+       withdrawal only when decisions are refused as halted in every cycle up
+       to the resume, and no top-level test offers decisions that densely.
 
 7. Specification cases from the interface tests
 ===============================================
