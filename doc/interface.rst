@@ -838,7 +838,9 @@ arrived after its message's key), and for one cycle when the pass ahead of it
 writes the slot it has found. A message without a key field, of unknown type
 or without an active bank is unmapped, and its lookup returns before any
 decision of the message can be taken. A message that ends before its key
-field lands is unmapped, and its lookup returns after its end.
+field lands is unmapped, and its lookup returns after its end. A buy or sell
+taken before its lookup returns is offered in the cycle of the return, and
+one taken later in the cycle in which it is taken.
 
 A decision is admitted as a trigger when all of these hold:
 
