@@ -1073,30 +1073,24 @@ nine closed ports of ``top.test_reset::test_reset_mid_traffic``, a quarter
 cycle after ``rst_n`` falls in mid-traffic, and not on the internal
 handshakes (``sim::reset_without_edge``).
 
-The seeds other than that of ``make test`` were run on single modules and
-suites with the checkers of commit cf52ddb. No make target takes another
-seed, so these runs were made outside the make targets, and their command
-lines were not recorded. The table gives the seeds that passed.
+The seeds other than that of ``make test`` are given by the
+``--verilator-seed`` option of ``dv/run_tests.py``. The table gives the
+modules and suites run with them on commits 1051e7f to 0077c5a, whose RTL and
+checkers are those of commit 4bb2b9f, and every test passed.
 
 .. list-table::
    :header-rows: 1
    :widths: 60 40
 
    * - Modules and suites
-     - Seeds that pass
+     - Seeds
    * - ``top.test_smoke``, ``top.test_reset``, ``top.test_mdl_reset``,
        ``top.test_rx_reset``
-     - 2, 77, 4242
-   * - ``top.test_smoke``, ``top.test_reset``
-     - 20261220, 61220
+     - 2, 77, 4242, 20261220, 61220
    * - ``top.test_smoke``
      - 1, 5, 123, 999
    * - The four ``test_mdl`` modules, the cmp, ist, rx and trg suites
      - 20261220
-
-Before that change, ``test_smoke``, ``test_reset``, ``test_mdl_reset`` and
-``test_rx_reset`` passed with seeds 20261220, 3, 11 and 61220, and twelve
-top-level modules passed with seed 97531.
 
 11. Requests that meet
 ======================
