@@ -439,8 +439,8 @@ module ofg_msg (
   wire [             P_W-1:0] cur_pend;
   wire [       ROW_PTR_W-1:0] cur_rb;
   wire [       ROW_PTR_W-1:0] cur_row;
-  wire [                 2:0] cur_row_n;
-  wire [                 2:0] cur_lane_n;
+  wire [         RING_ROWS-1:0] cur_row_hot;
+  wire [                 7:0] cur_lane_hot;
   wire [          ROWS_W-1:0] cur_rows;
   wire [ OFG_TPL_COUNT_W-1:0] cur_landed;
   wire [     OFG_FRAME_W-1:0] cur_frame;
@@ -508,8 +508,8 @@ module ofg_msg (
       .cur_pend      (cur_pend),
       .cur_rb        (cur_rb),
       .cur_row       (cur_row),
-      .cur_row_n     (cur_row_n),
-      .cur_lane_n    (cur_lane_n),
+      .cur_row_hot   (cur_row_hot),
+      .cur_lane_hot  (cur_lane_hot),
       .cur_rows      (cur_rows),
       .cur_landed    (cur_landed),
       .cur_frame     (cur_frame),
@@ -583,8 +583,8 @@ module ofg_msg (
       .cur_pend   (cur_pend),
       .cur_rb     (cur_rb),
       .cur_row    (cur_row),
-      .cur_row_n  (cur_row_n),
-      .cur_lane_n (cur_lane_n),
+      .cur_row_hot(cur_row_hot),
+      .cur_lane_hot(cur_lane_hot),
       .cur_rows   (cur_rows),
       .cur_landed (cur_landed),
       .cur_word   (cur_word),

@@ -431,8 +431,6 @@ module ofg_msg_frame (
   reg make;
   reg make_short;
   reg make_over;
-  reg [OFG_GPOS_W-1:0] make_body;
-  reg [REL_W-1:0] make_end;
   reg advance;
   reg [2:0] phase_next;
 
@@ -440,8 +438,6 @@ module ofg_msg_frame (
     make       = 1'b0;
     make_short = 1'b0;
     make_over  = 1'b0;
-    make_body  = parsed_body[OFG_GPOS_W-1:0];
-    make_end   = parsed_end;
     advance    = 1'b0;
     phase_next = phase_q;
     if (word_go) begin
@@ -463,8 +459,6 @@ module ofg_msg_frame (
           end
         end
         PH_TYPE: begin
-          make_body = body_q;
-          make_end  = end_q;
           make_over = over_q;
           if (type_here) begin
             make       = rec_free;
@@ -488,30 +482,46 @@ module ofg_msg_frame (
   wire make_cut = end_early && (phase_q == PH_TYPE) && rec_free;
   wire make_any = make || make_cut;
   wire make_short_any = make_short || make_cut;
-  wire [OFG_GPOS_W-1:0] make_body_any = make_cut ? body_q : make_body;
-  wire [REL_W-1:0] make_end_any = make_cut ? end_q : make_end;
+
+  // Every record made in PH_TYPE is the held message, so the phase register
+  // alone picks the held or the parsed fields, and no sum waits on the late
+  // word and end items.
+  wire held_end = phase_q == PH_TYPE;
+  wire [OFG_GPOS_W-1:0] make_body_any = held_end ? body_q : parsed_body[OFG_GPOS_W-1:0];
+  wire [REL_W-1:0] make_end_any = held_end ? end_q : parsed_end;
 
   // ==========================================================================
   // Datagram end
   // ==========================================================================
-  wire [OFG_GPOS_W-1:0] final_gpos = word_gpos + (word_final ? {11'd0, word_bytes} : 15'd0);
+  // The word start has clear low bits, so the late count only picks the
+  // next word start, made from the register beforehand, and fills the lane.
+  wire [OFG_GWORD_W-1:0] word_after = word_q + 1'b1;
+  wire [OFG_GPOS_W-1:0] final_gpos = !word_final ? word_gpos :
+                                     {word_bytes[3] ? word_after : word_q, word_bytes[2:0]};
   assign cut_valid = word_final || end_early;
   assign cut_end   = final_gpos;
   assign cut_step  = word_final ? word_bytes : 4'd0;
 
   // The held message and the parsed one are compared with the datagram end
-  // apart, and the late phase decision picks one.
-  wire held_end = (phase_q == PH_TYPE) && (word_go || make_cut);
+  // apart, and the phase picks one. Each is compared with the end of a last
+  // word and with the word start of an end item, so word_final, which comes
+  // late from the rx item kind, only selects.
   wire [REL_W+1:0] held_dpos_late = {2'd0, end_q} + {2'd0, ~dpos_q};
-  wire held_past = sum_past(held_dpos_late, 1'b0, dpos_q, cut_step);
-  wire parsed_past = sum_past(parsed_dpos_late, parsed_wrap, dpos_q, cut_step);
+  wire held_past_last = sum_past(held_dpos_late, 1'b0, dpos_q, word_bytes);
+  wire held_past_item = sum_past(held_dpos_late, 1'b0, dpos_q, 4'd0);
+  wire parsed_past_last = sum_past(parsed_dpos_late, parsed_wrap, dpos_q, word_bytes);
+  wire parsed_past_item = sum_past(parsed_dpos_late, parsed_wrap, dpos_q, 4'd0);
+  wire past_last = held_end ? held_past_last : parsed_past_last;
+  wire past_item = held_end ? held_past_item : parsed_past_item;
 
   wire [OFG_GPOS_W-1:0] make_bpos = stream_pos(make_body_any, base_q);
   wire [OFG_GPOS_W-1:0] make_epos_full = held_end ? held_epos : parsed_epos;
-  wire make_cut_now = cut_valid && (held_end ? held_past : parsed_past);
+  wire make_cut_now = word_final ? past_last : (end_early && past_item);
 
   // record held across a datagram end is shortened to it
-  wire rec_cut_now = cut_valid && gap_past(rec_epos - word_gpos, cut_step);
+  wire [OFG_GPOS_W-1:0] rec_gap = rec_epos - word_gpos;
+  wire rec_cut_now = word_final ? gap_past(rec_gap, word_bytes) :
+                                  (end_early && gap_past(rec_gap, 4'd0));
 
   // ==========================================================================
   // Extent check per bank

@@ -55,8 +55,8 @@ module ofg_msg_queue (
     cur_pend,
     cur_rb,
     cur_row,
-    cur_row_n,
-    cur_lane_n,
+    cur_row_hot,
+    cur_lane_hot,
     cur_rows,
     cur_landed,
     cur_frame,
@@ -156,8 +156,8 @@ module ofg_msg_queue (
   output reg [P_W-1:0] cur_pend;
   output reg [ROW_PTR_W-1:0] cur_rb;
   output reg [ROW_PTR_W-1:0] cur_row;
-  output reg [2:0] cur_row_n;
-  output reg [2:0] cur_lane_n;
+  output reg [RING_ROWS-1:0] cur_row_hot;
+  output reg [7:0] cur_lane_hot;
   output reg [ROWS_W-1:0] cur_rows;
   output reg [OFG_TPL_COUNT_W-1:0] cur_landed;
   output reg [OFG_FRAME_W-1:0] cur_frame;
@@ -300,30 +300,34 @@ module ofg_msg_queue (
     end
   endfunction
 
-  reg [R_W-1:0] push_record;
+  reg [R_W-1:0] start_record;
+  reg [R_W-1:0] eof_record;
   wire push = rec_fire || eof_take;
 
   always @(*) begin
-    push_record = {R_W{1'b0}};
-    if (eof_take) begin
-      push_record[R_EOF] = 1'b1;
-      push_record[R_FRAME+:OFG_FRAME_W] = eof_frame;
-      push_record[R_OK] = eof_ok;
-      push_record[R_WORD+:OFG_GWORD_W] = eof_word;
-    end else begin
-      push_record[R_CTX+:OFG_CTX_W] = alloc_ctx;
-      push_record[R_BANK] = mdl_bank;
-      push_record[R_CLASS+:2] = class_sel;
-      push_record[R_EPOS+:OFG_GPOS_W] = rec_epos;
-      push_record[R_CUT] = rec_cut;
-      push_record[R_P+:P_W] = p_first;
-      push_record[R_PEND+:P_W] = p_end;
-      push_record[R_RB+:ROW_PTR_W] = alloc_ptr_q;
-      push_record[R_ROWS+:ROWS_W] = rows_sel;
-      push_record[R_WORD+:OFG_GWORD_W] = rec_bpos[OFG_GPOS_W-1:3];
-    end
-    push_record = shorten(push_record, cut_valid, cut_end, cut_word, cut_step);
+    eof_record = {R_W{1'b0}};
+    eof_record[R_EOF] = 1'b1;
+    eof_record[R_FRAME+:OFG_FRAME_W] = eof_frame;
+    eof_record[R_OK] = eof_ok;
+    eof_record[R_WORD+:OFG_GWORD_W] = eof_word;
+
+    start_record = {R_W{1'b0}};
+    start_record[R_CTX+:OFG_CTX_W] = alloc_ctx;
+    start_record[R_BANK] = mdl_bank;
+    start_record[R_CLASS+:2] = class_sel;
+    start_record[R_EPOS+:OFG_GPOS_W] = rec_epos;
+    start_record[R_CUT] = rec_cut;
+    start_record[R_P+:P_W] = p_first;
+    start_record[R_PEND+:P_W] = p_end;
+    start_record[R_RB+:ROW_PTR_W] = alloc_ptr_q;
+    start_record[R_ROWS+:ROWS_W] = rows_sel;
+    start_record[R_WORD+:OFG_GWORD_W] = rec_bpos[OFG_GPOS_W-1:3];
   end
+
+  // A frame end record is never shortened, so the late eof_take selects
+  // after the shortening of the start record.
+  wire [R_W-1:0] push_record = eof_take ? eof_record :
+                               shorten(start_record, cut_valid, cut_end, cut_word, cut_step);
 
   // ==========================================================================
   // Message queue and current message
@@ -375,23 +379,23 @@ module ofg_msg_queue (
 
   wire cur_short = cut_valid && !cur_eof && gap_past(cur_epos - cut_word, cut_step);
 
-  // row of entry cur_p, with inverted copies for the feature id select
+  // row of entry cur_p, with one-hot copies for the feature id select
   wire [ROW_PTR_W-1:0] next_row = next_record[R_RB+:ROW_PTR_W] + {1'b0, next_record[R_P+3+:3]};
   wire [ROW_PTR_W-1:0] walk_row = cur_rb + {1'b0, walk_p[5:3]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_row    <= {ROW_PTR_W{1'b0}};
-      cur_row_n  <= 3'b111;
-      cur_lane_n <= 3'b111;
+      cur_row      <= {ROW_PTR_W{1'b0}};
+      cur_row_hot  <= {{(RING_ROWS - 1) {1'b0}}, 1'b1};
+      cur_lane_hot <= 8'd1;
     end else if (cur_free) begin
-      cur_row    <= next_row;
-      cur_row_n  <= ~next_row[2:0];
-      cur_lane_n <= ~next_record[R_P+:3];
+      cur_row      <= next_row;
+      cur_row_hot  <= {{(RING_ROWS - 1) {1'b0}}, 1'b1} << next_row[2:0];
+      cur_lane_hot <= 8'd1 << next_record[R_P+:3];
     end else if (walk_step) begin
-      cur_row    <= walk_row;
-      cur_row_n  <= ~walk_row[2:0];
-      cur_lane_n <= ~walk_p[2:0];
+      cur_row      <= walk_row;
+      cur_row_hot  <= {{(RING_ROWS - 1) {1'b0}}, 1'b1} << walk_row[2:0];
+      cur_lane_hot <= 8'd1 << walk_p[2:0];
     end
   end
 
@@ -571,7 +575,12 @@ module ofg_msg_queue (
   wire row_write = read_valid_q || fast;
   wire write_bank = read_valid_q ? read_bank_q : mdl_bank;
   wire [OFG_GPOS_W-1:0] write_bpos = read_valid_q ? read_bpos_q : rec_bpos;
-  wire [OFG_LIST_ROW_W-1:0] write_row = place(write_bank ? rd_row1 : rd_row0, write_bpos);
+
+  // Both banks are placed and the bank picks the result, because mdl_bank
+  // arrives late and the position adders would otherwise wait for it.
+  wire [OFG_LIST_ROW_W-1:0] placed0 = place(rd_row0, write_bpos);
+  wire [OFG_LIST_ROW_W-1:0] placed1 = place(rd_row1, write_bpos);
+  wire [OFG_LIST_ROW_W-1:0] write_row = write_bank ? placed1 : placed0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -17,8 +17,8 @@ module ofg_msg_walk (
     cur_pend,
     cur_rb,
     cur_row,
-    cur_row_n,
-    cur_lane_n,
+    cur_row_hot,
+    cur_lane_hot,
     cur_rows,
     cur_landed,
     cur_word,
@@ -100,8 +100,8 @@ module ofg_msg_walk (
   input wire [P_W-1:0] cur_pend;
   input wire [ROW_PTR_W-1:0] cur_rb;
   input wire [ROW_PTR_W-1:0] cur_row;
-  input wire [2:0] cur_row_n;
-  input wire [2:0] cur_lane_n;
+  input wire [RING_ROWS-1:0] cur_row_hot;
+  input wire [7:0] cur_lane_hot;
   input wire [ROWS_W-1:0] cur_rows;
   input wire [OFG_TPL_COUNT_W-1:0] cur_landed;
   input wire [OFG_GWORD_W-1:0] cur_word;
@@ -382,31 +382,40 @@ module ofg_msg_walk (
   // ==========================================================================
   // Feature ids
   // ==========================================================================
-  // The feature ids are selected with inverted copies of the row and lane
-  // registers. The row select of the whole pair drives every list bit and
-  // is too slow for the output budget.
-  wire [2:0] feat_row_a = ~cur_row_n;
-  wire [2:0] feat_row_b = feat_row_a + 3'd1;
-  wire [2:0] feat_lane = ~cur_lane_n;
-
+  // The feature ids are selected with one-hot copies of the row and lane
+  // registers, so a flop reaches the port through two AND-OR levels. A
+  // binary select of the list rows is too slow for the output budget.
   reg [OFG_FEAT_ID_W-1:0] feat_a[0:OFG_LIST_ROW-1];
   reg [OFG_FEAT_ID_W-1:0] feat_b[0:OFG_LIST_ROW-1];
+  reg [OFG_FEAT_ID_W-1:0] feat_pick[0:SLOTS-1];
   integer ring_row;
   integer column;
+  integer slot;
+  integer lane;
 
   always @(*) begin
     for (column = 0; column < OFG_LIST_ROW; column = column + 1) begin
       feat_a[column] = {OFG_FEAT_ID_W{1'b0}};
       feat_b[column] = {OFG_FEAT_ID_W{1'b0}};
       for (ring_row = 0; ring_row < RING_ROWS; ring_row = ring_row + 1) begin
-        if (feat_row_a == ring_row[2:0]) begin
-          feat_a[column] = feat_a[column] |
-              rows[OFG_LIST_ROW_W*ring_row+OFG_LIST_W*column+OFG_TPL_FEAT_LSB+:OFG_FEAT_ID_W];
-        end
-        if (feat_row_b == ring_row[2:0]) begin
-          feat_b[column] = feat_b[column] |
-              rows[OFG_LIST_ROW_W*ring_row+OFG_LIST_W*column+OFG_TPL_FEAT_LSB+:OFG_FEAT_ID_W];
-        end
+        feat_a[column] = feat_a[column] |
+            ({OFG_FEAT_ID_W{cur_row_hot[ring_row]}} &
+             rows[OFG_LIST_ROW_W*ring_row+OFG_LIST_W*column+OFG_TPL_FEAT_LSB+:OFG_FEAT_ID_W]);
+        feat_b[column] = feat_b[column] |
+            ({OFG_FEAT_ID_W{cur_row_hot[(ring_row+RING_ROWS-1)%RING_ROWS]}} &
+             rows[OFG_LIST_ROW_W*ring_row+OFG_LIST_W*column+OFG_TPL_FEAT_LSB+:OFG_FEAT_ID_W]);
+      end
+    end
+  end
+
+  // slot s takes column k of the first row for lane k - s, else of the second
+  always @(*) begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      feat_pick[slot] = {OFG_FEAT_ID_W{1'b0}};
+      for (lane = 0; lane < OFG_LIST_ROW; lane = lane + 1) begin
+        feat_pick[slot] = feat_pick[slot] |
+            ({OFG_FEAT_ID_W{cur_lane_hot[(lane+OFG_LIST_ROW-slot)%OFG_LIST_ROW]}} &
+             ((lane >= slot) ? feat_a[lane] : feat_b[lane]));
       end
     end
   end
@@ -420,10 +429,8 @@ module ofg_msg_walk (
       wire [OFG_GWORD_W-1:0] word = gpos[g][OFG_GPOS_W-1:3];
       wire [2:0] low = word[2:0] - 3'd1;
       wire [63:0] word_hi = (word == word_next) ? rx_data : word_ring[64*word[2:0]+:64];
-      wire [3:0] feat_index = {1'b0, feat_lane} + g;
 
-      assign ann_feat[OFG_FEAT_ID_W*g+:OFG_FEAT_ID_W] = feat_index[3] ? feat_b[feat_index[2:0]] :
-                                                                       feat_a[feat_index[2:0]];
+      assign ann_feat[OFG_FEAT_ID_W*g+:OFG_FEAT_ID_W] = feat_pick[g];
       assign slot_const[g] = !field[g];
       assign slot_arg[OFG_FEAT_W*g+:OFG_FEAT_W] = entry[g][OFG_LIST_VAL_LSB+:OFG_FEAT_W];
 
