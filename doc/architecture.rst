@@ -68,7 +68,9 @@ the destination checks. A datagram is admitted when the FIFO occupancy plus its
 items (a start item, one data item per 8 payload bytes and an end item) is at
 most 512. The FIFO is 512 words of 80 bits behind a two-entry output register
 stage. An empty FIFO passes an arriving item straight to msg in the cycle it is
-formed. An item goes into the output registers when the RAM part is empty, so a
+formed. The start item therefore settles late, and the destination port is
+compared with a copy of UDP_PORT registered in rx rather than with the
+register in ofg_csr. An item goes into the output registers when the RAM part is empty, so a
 non-empty FIFO adds no cycle beyond the items already waiting. The RAM read is
 issued while fewer than two items are in the registers or in flight, which
 keeps one item per cycle flowing out of a backlog.
@@ -267,7 +269,9 @@ ahead of the fields. A field entry keeps its last body byte. The lists are one
 1R1W memory per bank of 64 rows of eight entries, and registers per type hold
 the list length, its first entry, the template extent and the summary for ist.
 A loader reads one row per cycle, in start order, into a ring of eight rows and
-adds the message's position in the word stream to every last byte. While it
+adds the message's position in the word stream to every last byte. The sum is
+formed for the rows of both banks, and the bank from mdl, which arrives late,
+selects one. While it
 has no other work it reads the first row of the record waiting to start, so
 the walk of a message usually begins two cycles after its type byte arrives.
 Fields that complete before then land in that first cycle, unless constants

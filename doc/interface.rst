@@ -1224,8 +1224,8 @@ ignored. An access to an unlisted address returns SLVERR, a read of it returns
 A write takes effect at the rising edge at which its ``s_axil_bvalid`` rises.
 The register holds the new value from that edge, and the block acts on it from
 that edge or the next one. The next one applies to FEED in the message framer,
-to the ring restart of a LOG_SIZE write (LOG_WR_INDEX and the phase) and to
-``irq`` (section 8.2). A read whose address handshake follows the write's
+to UDP_PORT in the frame receiver, to the ring restart of a LOG_SIZE write
+(LOG_WR_INDEX and the phase) and to ``irq`` (section 8.2). A read whose address handshake follows the write's
 response handshake therefore sees the whole effect, and an earlier read may
 see the old or the new value. A frame whose start character arrives after that
 edge is received with the new FEED, UDP_PORT, VLAN, GROUP_EN and GROUP0 to

@@ -262,6 +262,14 @@ module ofg_rx_hdr (
   // --------------------------------------------------------------------------
   // Decision
   // --------------------------------------------------------------------------
+  // UDP_PORT is registered here, because its compare decides the START item,
+  // which runs on through the FIFO bypass into msg in the same cycle.
+  reg [15:0] udp_port_q;
+
+  always @(posedge clk) begin
+    udp_port_q <= cfg_udp_port;
+  end
+
   // Taken in the word that completes the UDP header. The first payload item
   // is complete one word later, so the START item is decided here without a
   // register stage. A frame that ends in this word is still decided once its
@@ -278,11 +286,11 @@ module ofg_rx_hdr (
 
   // One count per datagram, with VLAN ahead of the IPv4 and UDP length
   // checks. admit takes header_any, which gives the same result, because
-  // the priority gate would lengthen the path from cfg_udp_port to the FIFO
-  // bypass.
+  // the priority gate would lengthen the path from the port compare to the
+  // FIFO bypass.
   assign decide = busy & preamble_ok & ~decided_q & (at_hi | at_lo) & ~cut;
   assign header_bad = ~vlan_bad_q & header_any;
-  assign filter_bad = vlan_bad_q | ~group_ok_q | (be16(udp_word[15:0]) != cfg_udp_port);
+  assign filter_bad = vlan_bad_q | ~group_ok_q | (be16(udp_word[15:0]) != udp_port_q);
   assign split_high = at_hi;
   assign admit = decide & ~header_any & ~filter_bad & room_ok;
 
