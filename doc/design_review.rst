@@ -648,7 +648,7 @@ findings are listed in the table, numbered after those of section 7.
        delivers it one 320 ps route earlier. The budgets come from unit
        synthesis timed alone by OpenSTA with a layout margin of 15 % and
        60 ps, and a pass-through net carries its input's budget plus the
-       unit's delay and a route (Implementation Notes, section 1). Five nets
+       unit's delay and a route (Implementation Notes, section 1). Four nets
        still reach their receiver later than 2,080 ps, which leaves it less
        than 480 ps, and no RTL change has been made for them.
      - ``syn/port_budgets.py`` on the unit netlists, which reports every net

@@ -15,15 +15,15 @@ set ofg_port_budgets {
   ofg_rx   cfg_vlan_untagged            input    600 -
   ofg_rx   msg_rx_ready                 input    640 -
   ofg_rx   rst_n                        input   1280 reset
-  ofg_rx   rx_busy                      output  2080 flop/355
+  ofg_rx   rx_busy                      output  1960 flop/465
   ofg_rx   rx_csr_event                 output  2320 flop/156
-  ofg_rx   rx_msg_bytes                 output  1240 through:cfg_udp_port/571,flop/879
-  ofg_rx   rx_msg_data                  output  1720 flop/644
-  ofg_rx   rx_msg_frame                 output  1240 through:cfg_udp_port/549,flop/883
-  ofg_rx   rx_msg_kind                  output  1200 through:cfg_udp_port/581,flop/915
-  ofg_rx   rx_msg_last                  output  1240 through:cfg_udp_port/569,flop/880
-  ofg_rx   rx_msg_ok                    output  1280 through:cfg_udp_port/536,flop/844
-  ofg_rx   rx_msg_valid                 output  1280 through:cfg_udp_port/530,flop/864
+  ofg_rx   rx_msg_bytes                 output  1480 flop/875
+  ofg_rx   rx_msg_data                  output  1760 flop/632
+  ofg_rx   rx_msg_frame                 output  1480 flop/852
+  ofg_rx   rx_msg_kind                  output  1520 flop/828
+  ofg_rx   rx_msg_last                  output  1600 flop/761
+  ofg_rx   rx_msg_ok                    output  1560 flop/815
+  ofg_rx   rx_msg_valid                 output  1640 flop/746
   ofg_rx   tod_ns                       input    768 -
   ofg_rx   xgmii_rxc                    input    768 -
   ofg_rx   xgmii_rxd                    input    768 -
@@ -45,31 +45,31 @@ set ofg_port_budgets {
   ofg_msg  mdl_pw_table                 input    560 -
   ofg_msg  mdl_pw_valid                 input    600 -
   ofg_msg  msg_csr_event                output  2320 flop/156
-  ofg_msg  msg_fsb_alloc_bank           output   880 through:mdl_msg_bank/36,flop/-
+  ofg_msg  msg_fsb_alloc_bank           output   880 through:mdl_msg_bank/45,flop/-
   ofg_msg  msg_fsb_alloc_epoch          output   680 through:mdl_msg_epoch/34,flop/-
-  ofg_msg  msg_fsb_alloc_flags          output   520 through:mdl_msg_bank/360,mdl_msg_bank_valid/283,flop/301
+  ofg_msg  msg_fsb_alloc_flags          output   600 through:mdl_msg_bank/266,mdl_msg_bank_valid/143,flop/231
   ofg_msg  msg_fsb_alloc_frame          output  2360 flop/119
   ofg_msg  msg_fsb_alloc_seq            output  2320 flop/136
   ofg_msg  msg_fsb_alloc_stamp          output  2360 flop/121
-  ofg_msg  msg_fsb_alloc_valid          output  1680 flop/699
+  ofg_msg  msg_fsb_alloc_valid          output  1600 flop/771
   ofg_msg  msg_fsb_ann_ctx              output  2320 flop/122
-  ofg_msg  msg_fsb_ann_feat             output  1840 flop/550
-  ofg_msg  msg_fsb_ann_lane             output  1080 flop/1225
-  ofg_msg  msg_fsb_ann_now              output  1080 flop/1206
-  ofg_msg  msg_fsb_ann_open             output  1040 through:ist_msg_ready/156,flop/316
-  ofg_msg  msg_fsb_ann_rx               output   560 through:rx_msg_kind/206,rx_msg_valid/221,flop/294
-  ofg_msg  msg_fsb_ann_wait             output  1080 flop/1223
+  ofg_msg  msg_fsb_ann_feat             output  1920 flop/474
+  ofg_msg  msg_fsb_ann_lane             output   960 flop/1305
+  ofg_msg  msg_fsb_ann_now              output   960 flop/1323
+  ofg_msg  msg_fsb_ann_open             output  1040 through:ist_msg_ready/151,flop/312
+  ofg_msg  msg_fsb_ann_rx               output   880 through:rx_msg_kind/217,rx_msg_valid/233,flop/306
+  ofg_msg  msg_fsb_ann_wait             output   920 flop/1351
   ofg_msg  msg_fsb_end_count            output  2360 flop/118
   ofg_msg  msg_fsb_end_ctx              output  2360 flop/118
   ofg_msg  msg_fsb_end_flags            output  2360 flop/118
   ofg_msg  msg_fsb_end_valid            output  2280 flop/165
   ofg_msg  msg_fsb_eof_frame            output  2360 flop/119
   ofg_msg  msg_fsb_eof_ok               output  2360 flop/119
-  ofg_msg  msg_fsb_eof_valid            output  2200 flop/246
+  ofg_msg  msg_fsb_eof_valid            output  2200 flop/255
   ofg_msg  msg_fsb_land_ctx             output  2360 flop/119
   ofg_msg  msg_fsb_land_mask            output  2360 flop/118
   ofg_msg  msg_fsb_land_valid           output  2320 flop/156
-  ofg_msg  msg_fsb_land_value           output  1160 flop/1154
+  ofg_msg  msg_fsb_land_value           output  1280 flop/1045
   ofg_msg  msg_ist_end_abort            output  2360 flop/119
   ofg_msg  msg_ist_end_ctx              output  2360 flop/119
   ofg_msg  msg_ist_end_valid            output  2280 flop/167
@@ -81,7 +81,7 @@ set ofg_port_budgets {
   ofg_msg  msg_ist_price_valid          output  2280 flop/166
   ofg_msg  msg_ist_size                 output  2360 flop/119
   ofg_msg  msg_ist_size_ctx             output  2320 flop/153
-  ofg_msg  msg_ist_size_valid           output  2280 flop/168
+  ofg_msg  msg_ist_size_valid           output  2280 flop/166
   ofg_msg  msg_ist_start_bank           output  2360 flop/119
   ofg_msg  msg_ist_start_ctx            output  2360 flop/119
   ofg_msg  msg_ist_start_dfeat          output  2360 flop/119
@@ -91,19 +91,19 @@ set ofg_port_budgets {
   ofg_msg  msg_ist_start_has_price      output  2360 flop/119
   ofg_msg  msg_ist_start_has_size       output  2360 flop/119
   ofg_msg  msg_ist_start_time           output  2360 flop/119
-  ofg_msg  msg_ist_start_valid          output  2280 flop/180
+  ofg_msg  msg_ist_start_valid          output  2280 flop/179
   ofg_msg  msg_mdl_seq                  output  2320 flop/136
-  ofg_msg  msg_mdl_start                output  1240 through:fsb_msg_alloc_ready/188,flop/913
+  ofg_msg  msg_mdl_start                output  1160 through:fsb_msg_alloc_ready/229,flop/978
   ofg_msg  msg_pw_ready                 output  2200 flop/234
   ofg_msg  msg_rx_ready                 output  2240 flop/191
   ofg_msg  rst_n                        input   1280 reset
-  ofg_msg  rx_msg_bytes                 input   1640 -
-  ofg_msg  rx_msg_data                  input   1160 -
-  ofg_msg  rx_msg_frame                 input   1640 -
-  ofg_msg  rx_msg_kind                  input   1680 -
-  ofg_msg  rx_msg_last                  input   1640 -
-  ofg_msg  rx_msg_ok                    input   1600 -
-  ofg_msg  rx_msg_valid                 input   1600 -
+  ofg_msg  rx_msg_bytes                 input   1400 -
+  ofg_msg  rx_msg_data                  input   1120 -
+  ofg_msg  rx_msg_frame                 input   1400 -
+  ofg_msg  rx_msg_kind                  input   1360 -
+  ofg_msg  rx_msg_last                  input   1280 -
+  ofg_msg  rx_msg_ok                    input   1320 -
+  ofg_msg  rx_msg_valid                 input   1240 -
   ofg_ist  csr_cmd_desc                 input    560 -
   ofg_ist  csr_ist_cmd_valid            input    600 -
   ofg_ist  csr_ist_sts_ready            input   1280 -
@@ -192,7 +192,7 @@ set ofg_port_budgets {
   ofg_fsb  fsb_log_slot                 output  2360 flop/119
   ofg_fsb  fsb_log_valid                output  2320 flop/156
   ofg_fsb  fsb_mdl_cny_alloc_ctx        output  2120 flop/300
-  ofg_fsb  fsb_mdl_cny_alloc_ready      output  1160 through:msg_fsb_alloc_valid/96,flop/655
+  ofg_fsb  fsb_mdl_cny_alloc_ready      output  1080 through:msg_fsb_alloc_valid/96,flop/655
   ofg_fsb  fsb_mdl_cny_ann_taken        output  2280 flop/160
   ofg_fsb  fsb_mdl_cny_done_abort       output  2320 flop/156
   ofg_fsb  fsb_mdl_cny_done_score       output  2360 flop/119
@@ -259,18 +259,18 @@ set ofg_port_budgets {
   ofg_fsb  mdl_pw_valid                 input    600 -
   ofg_fsb  msg_fsb_alloc_bank           input   2000 -
   ofg_fsb  msg_fsb_alloc_epoch          input   2200 -
-  ofg_fsb  msg_fsb_alloc_flags          input   2360 -
+  ofg_fsb  msg_fsb_alloc_flags          input   2280 -
   ofg_fsb  msg_fsb_alloc_frame          input    520 -
   ofg_fsb  msg_fsb_alloc_seq            input    560 -
   ofg_fsb  msg_fsb_alloc_stamp          input    520 -
-  ofg_fsb  msg_fsb_alloc_valid          input   1200 -
+  ofg_fsb  msg_fsb_alloc_valid          input   1280 -
   ofg_fsb  msg_fsb_ann_ctx              input    560 -
-  ofg_fsb  msg_fsb_ann_feat             input   1040 -
-  ofg_fsb  msg_fsb_ann_lane             input   1800 -
-  ofg_fsb  msg_fsb_ann_now              input   1800 -
+  ofg_fsb  msg_fsb_ann_feat             input    960 -
+  ofg_fsb  msg_fsb_ann_lane             input   1920 -
+  ofg_fsb  msg_fsb_ann_now              input   1920 -
   ofg_fsb  msg_fsb_ann_open             input   1840 -
-  ofg_fsb  msg_fsb_ann_rx               input   2320 -
-  ofg_fsb  msg_fsb_ann_wait             input   1800 -
+  ofg_fsb  msg_fsb_ann_rx               input   2000 -
+  ofg_fsb  msg_fsb_ann_wait             input   1960 -
   ofg_fsb  msg_fsb_end_count            input    520 -
   ofg_fsb  msg_fsb_end_ctx              input    520 -
   ofg_fsb  msg_fsb_end_flags            input    520 -
@@ -281,9 +281,9 @@ set ofg_port_budgets {
   ofg_fsb  msg_fsb_land_ctx             input    520 -
   ofg_fsb  msg_fsb_land_mask            input    520 -
   ofg_fsb  msg_fsb_land_valid           input    560 -
-  ofg_fsb  msg_fsb_land_value           input   1720 -
+  ofg_fsb  msg_fsb_land_value           input   1600 -
   ofg_fsb  rst_n                        input   1280 reset
-  ofg_fsb  rx_msg_bytes                 input   1640 -
+  ofg_fsb  rx_msg_bytes                 input   1400 -
   ofg_cmp  cmp_acc_exit_leaf            output  1280 flop/1045
   ofg_cmp  cmp_acc_exit_slot            output  1440 flop/922
   ofg_cmp  cmp_acc_exit_valid           output  1360 flop/959
@@ -415,7 +415,7 @@ set ofg_port_budgets {
   ofg_mdl  csr_mdl_sts_ready            input   1240 -
   ofg_mdl  csr_mdl_urgent               input    560 -
   ofg_mdl  fsb_mdl_cny_alloc_ctx        input    760 -
-  ofg_mdl  fsb_mdl_cny_alloc_ready      input   1720 -
+  ofg_mdl  fsb_mdl_cny_alloc_ready      input   1800 -
   ofg_mdl  fsb_mdl_cny_ann_taken        input    600 -
   ofg_mdl  fsb_mdl_cny_done_abort       input    560 -
   ofg_mdl  fsb_mdl_cny_done_score       input    520 -
@@ -481,10 +481,10 @@ set ofg_port_budgets {
   ofg_mdl  mdl_pw_table                 output  2320 flop/122
   ofg_mdl  mdl_pw_valid                 output  2280 flop/176
   ofg_mdl  msg_mdl_seq                  input    560 -
-  ofg_mdl  msg_mdl_start                input   1640 -
+  ofg_mdl  msg_mdl_start                input   1720 -
   ofg_mdl  msg_pw_ready                 input    680 -
   ofg_mdl  rst_n                        input   1280 reset
-  ofg_mdl  rx_busy                      input    800 -
+  ofg_mdl  rx_busy                      input    920 -
   ofg_csr  cfg_group_addr               output  2240 flop/197
   ofg_csr  cfg_group_en                 output  2280 flop/176
   ofg_csr  cfg_hdr_len                  output  2280 flop/186
