@@ -119,7 +119,7 @@ laid out alone from one config and one SDC, ofg_msg and ofg_cmp at the
 reduced sizes of the Size column. WC is the slow corner and BC the fast
 corner. A unit laid out against an earlier budget table is timed against the
 current one by `PNR_RETIME=1 make pnr`, and the slack columns give those
-figures. The table generated for commit 91be70b moved ports of ofg_rx and
+figures. The table generated for commit b18f5d6 moved ports of ofg_rx and
 ofg_mdl, and their slack columns have not been timed against it. The last
 column names the earlier layout of each unit against 768 ps on every port,
 which no longer counts.
