@@ -129,7 +129,7 @@ which no longer counts.
 | ofg_rx | full | 1b4b1b1 | b368d2f | 7,759 | 0 | 0 | +11.4 / +20.9 ps | +161.7 / +18.8 ps | pass, RTL changed since | 4e2b4e9, RTL changed since |
 | ofg_msg | `LANDINGS 1 TYPES 2` | 2065f71 | 2065f71 | 47,455 | 0 | 0 | −166.1 / +33.9 ps | +35.9 / +23.6 ps | missed WC setup (pnr::ofg_msg), RTL changed since | none |
 | ofg_ist | full | 8822073 | 8822073 | 60,557 | 0 | 0 | −2.0 / +31.7 ps | +127.9 / +20.4 ps | missed WC setup (pnr::ofg_ist) | b4472b2, RTL changed since |
-| ofg_fsb | full | | | | | | | | not laid out again | 456b5d0 missed, RTL changed since |
+| ofg_fsb | full | 03edd11 | 03edd11 | | | | −651.4 ps after global routing | | stopped in repair (pnr::ofg_fsb) | 456b5d0 missed, RTL changed since |
 | ofg_cmp | `GROUPS 1 LANES 4` | | | | | | | | not laid out again | 9e4ce64 stopped in detailed routing |
 | ofg_acc | full | 9404cdd | 9404cdd | 21,834 | 0 | 0 | +13.6 / +53.4 ps | +151.7 / +33.6 ps | pass | 97868bf, RTL changed since |
 | ofg_trg | full | 04c83a6 | 04c83a6 | 34,271 | 0 | 0 | +1.8 / +72.2 ps | +106.1 / +19.8 ps | pass | ea63772 |
