@@ -103,7 +103,7 @@ Plan, section 12.1, describes.
 | Mutants | 30 one-line faults, half in control logic, every survivor caught or proved equivalent, at most two waived | 30 rows, 16 in control and 14 in data because the row drawn in place of a data row whose line was removed came out as control, all passed, none waived, M31 proved equivalent by eqy (not run in CI) and M37 by the proof fsb_mapped | 8822073 | `make mutants` |
 | Lint and elaboration | Verilator -Wall and slang with every waiver given a reason, no unintended latch, loop, undriven or multiply driven net | passed | 8822073 | `make lint`, `make elab` |
 | Bank protocol models | each model within five minutes, what it leaves out stated | four models pass, the largest 3,470,816 states in 166 s, their checks and omissions in the Interface Specification, section 11.5 (Protocol check) | b4472b2 | `make model` |
-| CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | clean clone with an empty HOME, 578 passed, 0 failed (nine failing latency tests listed as known issues) in 39 min beside two layouts, lint ended at 130 s, elab at 210 s and test at 1,708 s, so both aims were missed there; the CI run of commit 2065f71 took 1,489 s in all | 8822073 | `make ci` |
+| CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | clean clone with an empty HOME, 617 passed, 0 failed (14 failing tests listed as known issues) in 3,392 s beside a layout, test ended at 2,188 s, so both aims were missed there; the CI run of commit 2065f71 took 1,489 s in all | f9642ac | `make ci` |
 | Synthesis | the full-size design synthesized and timed at 390.625 MHz | 2,836,204 cells and 280 macros, no negative setup slack, worst +279.8 ps inside a unit and +357.1 ps between units, hold +5.3 ps before layout | e3d2f7b | `make synth` |
 | Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | ofg_acc, ofg_trg, ofg_log, ofg_mdl and ofg_csr pass against the per-net port budgets, ofg_rx passed on RTL changed since, see the layout table, ofg_ist misses WC setup by 2.0 ps at one output, ofg_msg misses WC setup by 11.5 ps on its current RTL (166.1 ps before the change of its late-input logic), and ofg_fsb and ofg_cmp have not been laid out against them, so the target is missed so far | per unit | `make pnr` |
 | Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | all ten unit reset checks passed (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passed with nine unit netlists and ofg_cmp as RTL; the full netlist has not been simulated (gls::cmp_full_size) | e3d2f7b | `make gls` |
