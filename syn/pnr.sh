@@ -110,11 +110,13 @@ declare -A hold_margin=(
   [ofg_trg]=40
 )
 
-# The routed path of ofg_ist to ist_fsb_map_enable missed setup by 2 ps on
-# commit 8822073. Repair stops at zero slack, so ofg_ist gets a 20 ps margin
-# for the wires of detailed routing, as hold has everywhere.
+# Routed paths to ist_fsb_map_enable (commit 8822073) and msg_fsb_ann_feat
+# (commit e50b64d) missed setup by 2 and 12 ps. Repair stops at zero slack, so
+# these units get a 20 ps margin for the wires of detailed routing, as hold
+# has everywhere.
 declare -A setup_margin=(
   [ofg_ist]=20
+  [ofg_msg]=20
 )
 
 # Global routing fills each layer to about 45% of its derated capacity. M2 and
