@@ -1344,7 +1344,7 @@ measures only up to the line rate of 32-byte messages, and
 ``top.test_latency_short`` measures two short-message cases by the definition
 of section 12.1. Both tests fail and are listed in ``dv/known_issues.txt``
 under their test names. The table gives the worst latencies printed by
-``make test`` (top.test_latency_short) on commit 2e2533b.
+``make test`` (top.test_latency_short) on commit 3d78b39.
 
 .. list-table::
    :header-rows: 1
@@ -1366,6 +1366,45 @@ Each datagram of the second test is sent after the one before has drained.
 Two such datagrams sent back to back filled the 64-entry trigger table, and
 the scoreboard expects a trigger for every candidate message, so a
 suppression for a full table fails the test.
+
+12.5 Cases from the design review
+---------------------------------
+
+``top.test_review_cases`` measures three latency cases that the Design Review
+Findings raised. ``test_derived_beat_behind_next_fields`` counts latency as
+section 12.1 defines it, on messages whose derived beat waits for a price in
+the last four template bytes while the next message lands four fields right
+behind its key. The two stall tests send six maximum-size datagrams of 32-byte
+messages twice, and the second time a burst of 7-byte messages of an unknown
+type stalls the payload stream inside the third datagram. Every trigger behind
+the stall in its datagram must move by the stall cycles of counter 15, and
+each frame boundary after it must take at least five cycles off the delay
+(Interface Specification, section 4.5). All three tests fail and are listed in
+``dv/known_issues.txt`` under their test names. The table gives the figures
+printed by ``make test`` (top.test_review_cases) on commit 3d78b39.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Test
+     - Profile and messages
+     - Measured
+   * - ``test_derived_beat_behind_next_fields``
+     - 32 trees of depth 6, six features of 336 nodes each. Eight datagrams
+       of 24 messages of 32 to 39 bytes back to back, each sent after the one
+       before has drained
+     - Worst latency 17 cycles against 16
+   * - ``test_stall_delay_short_stall``
+     - 128 trees of depth 4 on landed fields and a constant. Twelve short
+       messages, which stalled the payload stream for 5 cycles
+     - Triggers moved 8 cycles in the stalled datagram and 2 in the next,
+       against 5 and none
+   * - ``test_stall_delay_long_stall``
+     - The same profile. Forty short messages, which stalled the payload
+       stream for 12 cycles
+     - Triggers moved 15 cycles in the stalled datagram and 9 and 2 in the
+       next two, against 12 and at most 7 and 2
 
 13. Receive checks at their limits
 ==================================

@@ -92,8 +92,8 @@ Plan, section 12.1, describes.
 
 | Target | Requirement | Measured | Commit | Make target |
 | --- | --- | --- | --- | --- |
-| Latency, up to 32 trees | 16 cycles, when no feature drives more than 512 nodes | missed at the node limit: worst 19 cycles on 16 and 32 trees for isolated messages and 20 on 32 trees for 32- to 60-byte messages back to back, and 18 isolated and 19 back to back on 32 trees when four derived features of 504 nodes follow a key in the type byte's data item; messages shorter than 32 bytes back to back miss further, 86 cycles on 16 trees with payload stalls | b368d2f, short messages 2e2533b | `make test` (top.test_latency_limit, top.test_latency, top.test_latency_short) |
-| Latency, 64 or 128 trees | 20 cycles, when no feature drives more than 512 nodes | missed at the node limit: worst 21 cycles on 128 trees for isolated messages, and 23 on 128 trees and 21 on 64 trees for 32- to 60-byte messages back to back; messages shorter than 32 bytes back to back miss further, 28 cycles on 128 trees | b368d2f, short messages 2e2533b | `make test` (top.test_latency_limit, top.test_latency, top.test_latency_short) |
+| Latency, up to 32 trees | 16 cycles, when no feature drives more than 512 nodes | missed at the node limit: worst 19 cycles on 16 and 32 trees for isolated messages and 20 on 32 trees for 32- to 60-byte messages back to back, and 18 isolated and 19 back to back on 32 trees when four derived features of 504 nodes follow a key in the type byte's data item; messages shorter than 32 bytes back to back miss further, 86 cycles on 16 trees with payload stalls | 3d78b39 | `make test` (top.test_latency_limit, top.test_latency, top.test_latency_short) |
+| Latency, 64 or 128 trees | 20 cycles, when no feature drives more than 512 nodes | missed at the node limit: worst 21 cycles on 128 trees for isolated messages, and 23 on 128 trees and 21 on 64 trees for 32- to 60-byte messages back to back; messages shorter than 32 bytes back to back miss further, 28 cycles on 128 trees | 3d78b39 | `make test` (top.test_latency_limit, top.test_latency, top.test_latency_short) |
 | Throughput | full line rate of 32-byte messages in maximum-size datagrams under the largest profile, no drops | 4.55 to 4.56 cycles per message decided against 4.58 arriving, no datagram dropped, all four line-rate profiles | d28eaa2, passed on 8822073 | `make test` (top.test_throughput) |
 | Swap safety | 1,000 commits under full load, no message under mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages, every trigger's epoch and score from the model under its bank, no datagram dropped, in 3 min 51 s | 8822073 | `make swap` (top.test_swap_safety) |
 | Exactness | every score bit-exact against the model | bit-exact for all four shapes, and the model's scores equal those of onnxruntime's tree-ensemble regressor | 8822073 | `make test` (top.test_eval_scores, top.test_smoke, model.test_onnx) |
