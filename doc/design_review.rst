@@ -126,8 +126,8 @@ The findings of the architecture review are listed in the table.
        feature.
      - Medium
      - The FIFO adds at most one cycle when it is not empty. As built it adds
-       none, and the bound after a stall is given in the interface
-       specification, section 4.5.
+       none, and the bound after a stall is given in the Interface
+       Specification, section 4.5.
      - ``rx.test_rx::test_stall_one_cycle``, ``test_stall_five_cycles``,
        ``test_stall_twenty_cycles``, ``test_stall_326_cycles`` and
        ``test_unstalled_latency``, ``top.test_rx_stall::test_burst_short_stall``
@@ -137,7 +137,7 @@ The findings of the architecture review are listed in the table.
        datagrams sent without the stall. They fail and are listed as known
        issues. Behind the stall the triggers move three cycles more than
        counter 15 counts, up to the frame boundaries, which matches a backlog in the ring of msg
-       (Microarchitecture, section 2.2) that the interface specification
+       (Microarchitecture, section 2.2) that the Interface Specification
        does not account for.
 
 3. Second reading

@@ -77,7 +77,7 @@ check, with the values the specification gives at their limits.
 An audit module takes the rules of a range of sections of the Interface
 Specification one by one and checks those that the other modules reach only
 in part. The audit modules, and ``top.test_lane_order``, which checks the
-lane order of section 6.2 at the ports, are listed in the table. The rules of
+lane order of the Interface Specification, section 6.2, at the ports, are listed in the table. The rules of
 those sections that no test reaches are listed in ``dv/known_issues.txt``
 under ``audit::``.
 
@@ -642,11 +642,11 @@ addresses while it holds its read data, and a held log write channel.
 
 The points of one unit's own behaviour are declared in its bound checker, so
 the unit testbench reaches them as well as the top level. They cover the frame
-ends and the datagram check order of the receive path (Interface Specification,
-section 4.1), the wait of an ``inst_map`` behind messages on its slot (section
-5.1), the trigger that waits behind a held confirm or cancel (sections 7.2, 7.3
-and 7.5) and the log ring indices (section 8.3). The points are listed in the
-table, with the hits of each test in parentheses.
+ends and the datagram check order of the receive path, the wait of an
+``inst_map`` behind messages on its slot, the trigger that waits behind a held
+confirm or cancel and the log ring indices (Interface Specification, sections
+4.1, 5.1, 7.2, 7.3, 7.5 and 8.3). The points are listed in the table, with the
+hits of each test in parentheses.
 
 .. list-table::
    :header-rows: 1

@@ -310,7 +310,8 @@ class Timeline:
             low = max(needs) + DERIVED_DELAY
 
             # Passes of earlier messages that still occupy the instrument state
-            # can delay the derived beat (section 5.3), which gives no bound.
+            # can delay the derived beat, and the Interface Specification,
+            # section 5.3, gives no bound for that.
             # The window ends three cycles after the last such pass ends.
             waiting = [end for end in self.passes if end >= key]
             high = max([low] + [end + DERIVED_DELAY for end in waiting])
@@ -322,7 +323,7 @@ class Timeline:
             self.passes.append(max(high if derived else low, update))
         return windows, beat
 
-    # lanes (section 6.2) ------------------------------------------------------
+    # lanes (Interface Specification, section 6.2) ----------------------------
     def _lanes(self, live, landings):
         """Compare windows (lo, hi) of every landing on every lane, as a table
         with one row per landing cycle and kind, one per held landing and a
@@ -453,7 +454,7 @@ class Timeline:
         self.held = [item for item in held if item.live]
         return table
 
-    # exits (section 6.2) ------------------------------------------------------
+    # exits (Interface Specification, section 6.2) ----------------------------
     def _paths(self, live, rows, table):
         """Ready window of every tree, as lists (lo, hi) with a flag for
         windows wider than a cycle, the trees whose path never lands, and the
@@ -579,7 +580,7 @@ class Timeline:
             exit_high[tree] = latest
             ahead.append((low, latest))
 
-    # early bit (section 6.3) --------------------------------------------------
+    # early bit (Interface Specification, section 6.3) ------------------------
     def _early(self, message, placed, moves):
         """Whether the decision must and may carry the early bit.
 

@@ -150,7 +150,7 @@ class Bench:
 
 
 # ============================================================================
-# Second record around the error response (section 8.3)
+# Second record around the error response (Interface Specification, section 8.3)
 # ============================================================================
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_record_after_error_response(dut):

@@ -92,7 +92,7 @@ def relative_valid(tb, record):
 
 
 # ============================================================================
-# Tree exits of one group (section 6.2)
+# Tree exits of one group (Interface Specification, section 6.2)
 # ============================================================================
 EXIT_X = 0
 EXIT_Z = 1
@@ -109,11 +109,12 @@ def exit_type():
 
 
 def exit_outcome(roots, values, buy, landing):
-    """(early, score in the trigger) from the exit rule of section 6.2: a tree
-    exits at the earliest four cycles after its feature lands, and each group
-    exits at most one tree of each leaf memory (even and odd tree numbers) per
-    cycle, the lowest pending tree first. Only group 0 exits after the first
-    beat, so it alone fixes the order."""
+    """(early, score in the trigger) from the exit rule of the Interface
+    Specification, section 6.2: a tree exits at the earliest four cycles
+    after its feature lands, and each group exits at most one tree of each
+    leaf memory (even and odd tree numbers) per cycle, the lowest pending
+    tree first. Only group 0 exits after the first beat, so it alone fixes
+    the order."""
     ready = {tree: landing[root] + 4 for tree, root in roots.items()}
     exits = {}
     for memory in (0, 1):
@@ -186,7 +187,7 @@ async def test_exit_order_in_group(dut):
 
 
 # ============================================================================
-# Records of earlier landings ahead in a lane (section 6.2)
+# Records of earlier landings ahead in a lane (Interface Specification, section 6.2)
 # ============================================================================
 LANE_X = 0
 LANE_G = 1
@@ -268,7 +269,7 @@ async def test_lane_order(dut):
 
 
 # ============================================================================
-# Derived features and the first landing beat (sections 4.3 and 5.3)
+# Derived features and the first landing beat (Interface Specification, sections 4.3 and 5.3)
 # ============================================================================
 # features
 LAND_X = 0
@@ -445,7 +446,7 @@ async def test_landing_cycles(dut):
 
 def item_word(tb, record, item):
     """Cycle of the XGMII word that closes data item item of a record's frame
-    (the reference word of section 4.5)."""
+    (the reference word of the Interface Specification, section 4.5)."""
     result, timing = tb.board.frames[record.stamp & STAMP_MASK]
     frame_byte = len(PREAMBLE) + result.payload_at + ITEM_BYTES * item + ITEM_BYTES - 1
     return timing.start_cycle + (timing.lane + frame_byte) // ITEM_BYTES
@@ -498,14 +499,15 @@ class EdgeProbe:
     async def calibrate(self):
         """Count of the cycle that each edge ends, from one CYCLE_LO read: a
         read whose address handshake is at edge R + k returns k - 1, the
-        count of the cycle that edge ends (section 8.1)."""
+        count of the cycle that edge ends (Interface Specification,
+        section 8.1)."""
         value, _resp = await self.tb.read(p.OFG_REG_CYCLE_LO)
         edge = self.address_edges[p.OFG_REG_CYCLE_LO][-1]
         return lambda at: (value + at - edge) & 0xFFFF_FFFF
 
 
 # ============================================================================
-# Halt against decisions by cycle (sections 7.2 and 7.5)
+# Halt against decisions by cycle (Interface Specification, sections 7.2 and 7.5)
 # ============================================================================
 HALT_X = 0
 HALT_X_AT = 30
@@ -600,7 +602,7 @@ async def test_halt_by_decision_cycle(dut):
 
 
 # ============================================================================
-# Outstanding-trigger table entries (section 7.2)
+# Outstanding-trigger table entries (Interface Specification, section 7.2)
 # ============================================================================
 class StreamGate:
     """TREADY driven shortly after each edge from the record presented: a
@@ -693,7 +695,7 @@ async def test_table_entry_freed_at_handshake(dut):
 
 
 # ============================================================================
-# STATUS read and interrupt cause 0 (section 8.2)
+# STATUS read and interrupt cause 0 (Interface Specification, section 8.2)
 # ============================================================================
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def test_status_pop_and_irq(dut):
@@ -749,7 +751,7 @@ async def test_status_pop_and_irq(dut):
 
 
 # ============================================================================
-# Canary vector abandoned around a read error (section 11.3)
+# Canary vector abandoned around a read error (Interface Specification, section 11.3)
 # ============================================================================
 @cocotb.test(timeout_time=30, timeout_unit="ms")
 async def test_canary_abandoned_after_read_error(dut):

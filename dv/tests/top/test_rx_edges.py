@@ -85,7 +85,7 @@ def not_an_fcs(data):
 
 
 # ============================================================================
-# Frames of no byte to 24 bytes (sections 4.1 and 8.1)
+# Frames of no byte to 24 bytes (Interface Specification, sections 4.1 and 8.1)
 # ============================================================================
 SHORT_LENGTHS = list(range(1, 25)) + [0]
 
@@ -127,7 +127,7 @@ async def test_short_frames_lane4(dut):
 
 
 # ============================================================================
-# Complete frames past 2,040 bytes (sections 4.1 and 8.1)
+# Complete frames past 2,040 bytes (Interface Specification, sections 4.1 and 8.1)
 # ============================================================================
 # Frame lengths with FCS: below and across 2,040 bytes, the largest payload
 # the FIFO admits, one item past it, a jumbo frame and an IP total length of
@@ -188,7 +188,7 @@ async def test_long_complete_frames(dut):
 
 
 # ============================================================================
-# Cut frames with large IP total lengths (sections 4.1 and 8.1)
+# Cut frames with large IP total lengths (Interface Specification, sections 4.1 and 8.1)
 # ============================================================================
 # (IP total length, UDP payload bytes sent): one below 2,040 bytes, then
 # totals whose frame would run past 2,040 bytes, 4,096 bytes and 65,535,

@@ -64,7 +64,7 @@ class CycleProbe:
     async def calibrate(self):
         """Edge that ends the cycle of a given count: a CYCLE_LO read whose
         address handshake is at edge e returns the count of the cycle that
-        edge ends (section 8.1)."""
+        edge ends (Interface Specification, section 8.1)."""
         value, _resp = await self.tb.read(p.OFG_REG_CYCLE_LO)
         edge = self.reads[-1]
         if self.edge != self.tb.cycle:
@@ -138,7 +138,7 @@ async def send_alone(tb, frame):
 
 
 # ============================================================================
-# Key early, price late, derived feature unused (sections 6.3 and 7.2)
+# Key early, price late, derived feature unused (Interface Specification, sections 6.3 and 7.2)
 # ============================================================================
 LATE_KEYS = [0x00A2_0000 + index for index in range(4)]
 LATE_LENGTH = 150
@@ -229,7 +229,7 @@ async def test_late_price_decision_early(dut):
 
 
 # ============================================================================
-# Ordinary templates with selects 3 and 4, early decisions (section 7.2)
+# Ordinary templates with selects 3 and 4, early decisions (Interface Specification, section 7.2)
 # ============================================================================
 ORDINARY_KEYS = [0x00A3_0000 + index for index in range(8)]
 ORDINARY_FIELDS = list(range(6))
@@ -330,7 +330,7 @@ async def test_ordinary_templates_early(dut):
 
 
 # ============================================================================
-# Standard templates, short messages at line rate (section 7.2)
+# Standard templates, short messages at line rate (Interface Specification, section 7.2)
 # ============================================================================
 STANDARD_KEYS = [0x00A5_0000 + index for index in range(8)]
 STANDARD_DATAGRAMS = 6
