@@ -1448,3 +1448,86 @@ reference model. The tests are listed in the table.
        a lane-4 frame ended in its SFD word by the ``/S/`` of the next frame
      - Every frame event, and an FCS result for every frame
        (``a_fcs_aligned`` of the rx checker)
+
+14. Make targets
+================
+
+``make ci`` is the one test command of the project. ``.ci/run`` installs make,
+gcc, g++ and ccache and then calls it. It runs lint, elab, test and mutants
+side by side, installs the Python packages of ``dv/requirements.txt`` into
+``build/venv`` meanwhile, and starts formal and coverage once lint and elab
+have finished. The run ends with a line ``N passed, N failed``.
+
+Every make target is given in the table with what it runs and what it needs.
+The targets outside CI are release checks and long runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 44 34
+
+   * - Target
+     - CI
+     - Runs
+     - Needs
+   * - ``make lint``
+     - Yes
+     - Verilator -Wall and slang on the macro and plain-array builds
+     - Verilator, slang
+   * - ``make elab``
+     - Yes
+     - Yosys elaboration of the whole design with its latch, loop and driver
+       checks
+     - Yosys with the slang front end
+   * - ``make test``
+     - Yes
+     - Every unit and top-level cocotb suite on fixed seeds with the checkers
+       bound
+     - Verilator, the Python packages
+   * - ``make formal``
+     - Yes
+     - The 19 SymbiYosys proof jobs of ``dv/formal`` (section 8)
+     - SymbiYosys, Yosys with the slang front end, bitwuzla, Yices
+   * - ``make coverage``
+     - Yes
+     - Every suite with line, branch and cover-property coverage, checked per
+       unit and cover point (section 5)
+     - As ``make test``
+   * - ``make mutants``
+     - Yes
+     - The 30 rows of ``dv/mutants/mutants.tsv``, each against its test
+     - As ``make test``
+   * - ``make swap``
+     - No
+     - ``top.test_swap_safety`` with 1,000 commits, where ``make test`` runs 40
+     - As ``make test``
+   * - ``make capacity``
+     - No
+     - Key map refusals and moves of the reference model over 10,000 sets of
+       4,096 random keys (section 3)
+     - Python 3
+   * - ``make model``
+     - No
+     - The four Murphi models of the bank protocol
+     - rumur, which ``.ci/run`` does not install, and a C compiler
+   * - ``make synth``
+     - No
+     - Full-size synthesis and slow-corner timing, with ``SYNTH_TOP`` for one
+       unit and ``OFG_PARAMS`` for a reduced size
+     - Yosys with the slang front end, OpenSTA, the ASAP7 platform of
+       OpenROAD-flow-scripts under ``FLOW_HOME``, and for the full design
+       12.7 GB free (commit b4472b2) and 30 minutes beside a layout (commit
+       e3d2f7b)
+   * - ``make pnr``
+     - No
+     - The OpenROAD flow unit by unit, selected by ``PNR_UNITS``,
+       ``OFG_PARAMS`` and ``NUM_CORES``
+     - OpenROAD-flow-scripts, and per unit from 4.6 GB and 7 minutes
+       (ofg_log, commit 85db333) to 23.2 GB with swap and 108 minutes
+       (ofg_ist, commit 8822073), as the Implementation Notes, section 2.3,
+       give them
+   * - ``make gls``
+     - No
+     - Unit netlist reset checks and ``top.test_smoke`` at gate level
+     - The ``make synth`` tools, Icarus 13 and Verilator, and 5.4 GB for the
+       smoke build, 47 minutes in all beside a layout and a full-design
+       synthesis (commit e3d2f7b)

@@ -19,18 +19,7 @@ one 390.625 MHz clock and targets ASAP7.
                  └─ key map edits, regulators, halt, log ring ─► ist, trg, log
 ```
 
-## 1. Release
-
-This is a pre-release with every feature of the requirements built. It
-becomes release 1.0 when every unit has passed `make pnr` against the per-net
-port budgets of `syn/pnr/port_budgets.tcl`, or has its miss listed in
-`dv/known_issues.txt` after two attempts. The layout table gives the units
-that pass so far. Four nets between units arrive after 2,080 ps of the
-2,560 ps cycle, which leaves their receivers less than 480 ps
-(`pnr::port_budget_chains`), and the latency target is missed at the node
-limit.
-
-## 2. Features
+## 1. Features
 
 - XGMII receive with start in lane 0 or 4, CRC-32, one 802.1Q tag, IPv4, UDP
   and address checks, and a 4 KB payload FIFO with whole-datagram admission.
@@ -60,31 +49,13 @@ The documents in `doc/` are the Interface Specification, Microarchitecture,
 Verification Plan, Implementation Notes and Design Review Findings. Software
 sees the block through `sw/ofg_regs.h`.
 
-## 3. Running the tests
+## 2. Running the tests
 
-The one test command is `make ci`, which `.ci/run` calls after it installs
-make, gcc, g++ and ccache. It runs lint, elab, test and mutants side by side,
-starts formal and coverage once lint and elab have finished, and installs the
-Python packages of `dv/requirements.txt` into `build/venv` meanwhile. The run
-ends with a line `N passed, N failed`. The table gives every make target with
-what it needs.
+The one test command is `make ci`, which `.ci/run` calls. The run ends with a
+line `N passed, N failed`. Every make target is listed with what it runs and
+needs in the Verification Plan, section 14.
 
-| Target | Runs | Needs |
-| --- | --- | --- |
-| `make lint` | Verilator -Wall and slang on the macro and plain-array builds, in CI | Verilator, slang |
-| `make elab` | Yosys elaboration of the whole design and its latch, loop and driver checks, in CI | Yosys with the slang frontend |
-| `make test` | every unit and top-level cocotb suite on fixed seeds with the checkers bound, in CI | Verilator, the Python packages |
-| `make formal` | the 19 SymbiYosys proof jobs of `dv/formal`, in CI | SymbiYosys, Yosys with the slang frontend, bitwuzla, Yices |
-| `make coverage` | every suite with line, branch and cover-property coverage, checked per unit and cover point, in CI | as `make test` |
-| `make mutants` | the 30 rows of `dv/mutants/mutants.tsv`, each against its test, in CI | as `make test` |
-| `make swap` | top.test_swap_safety with 1,000 commits (`make test` runs 40), outside CI | as `make test` |
-| `make capacity` | key map refusals and moves of the reference model over 10,000 sets of 4,096 random keys, outside CI | Python 3 |
-| `make model` | the four Murphi models of the bank protocol, outside CI | rumur, which `.ci/run` does not install, and a C compiler |
-| `make synth` | full-size synthesis and slow-corner timing (`SYNTH_TOP` for one unit, `OFG_PARAMS` for a reduced size), outside CI | Yosys with the slang frontend, OpenSTA, the ASAP7 platform of OpenROAD-flow-scripts under `FLOW_HOME`, and for the full design 12.7 GB free (commit b4472b2) and 30 minutes beside a layout (commit e3d2f7b) |
-| `make pnr` | the OpenROAD flow unit by unit (`PNR_UNITS`, `OFG_PARAMS`, `NUM_CORES`), outside CI | OpenROAD-flow-scripts, and per unit from 4.6 GB and 7 minutes (ofg_log, commit 85db333) to 23.2 GB with swap and 108 minutes (ofg_ist, commit 8822073) |
-| `make gls` | unit netlist reset checks and top.test_smoke at gate level, outside CI | the `make synth` tools, Icarus 13, Verilator, and 5.4 GB for the smoke build, 47 minutes in all beside a layout and a full-design synthesis (commit e3d2f7b) |
-
-## 4. Measured results
+## 3. Measured results
 
 The table gives every target of the requirements, measured on Verilator
 5.052 with the bound checkers on. Latency is counted as the Verification
@@ -99,30 +70,29 @@ Plan, section 12.1, describes.
 | Exactness | every score bit-exact against the model | bit-exact for all four shapes, and the model's scores equal those of onnxruntime's tree-ensemble regressor | 8822073 | `make test` (top.test_eval_scores, top.test_smoke, model.test_onnx) |
 | Regulation | at most σ + ρt triggers in any t cycles over the regulator sweep | the ten settings then in the sweep (σ of 1, 2, 4, 8 and 16 at both rates) within their bounds, with `tready` free and held low about a third of the cycles, and no recorded run of the full sweep of every σ from 1 to 16 (commit 8e32634) | 8822073 | `make test` (top.test_regulators) |
 | Coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every unit met over 467 tests, lines 97.9% (trg) to 100%, branches 96.7% (msg) to 100%, 52 of 52 cover points of the Verification Plan, section 6 (Cover points) | 8822073 | `make coverage` |
-| Formal | one epoch per message, early decisions that agree with the full score and at most σ + ρt triggers at two trees of depth 2, and at small sizes ordering, exclusive ownership, nothing lost or duplicated and progress within a bound | 19 passed, seventeen unbounded and the carry-save tree complete at 4 operands and, level by level, at its full 32 operands of 22 bits with no wrap of its sum, covering order and no loss or duplication in three FIFOs and the command queue, bank and context ownership, a log record at the FIFO head within two cycles, no trigger or confirm newly presented during a halt on ofg_trg at full size, and the wraps of the statistics counters, the 64-bit cycle count read as CYCLE_LO then CYCLE_HI and the epoch | 4b97523 | `make formal` |
-| Mutants | 30 one-line faults, half in control logic, every survivor caught or proved equivalent, at most two waived | 30 rows, 16 in control and 14 in data because the row drawn in place of a data row whose line was removed came out as control, all passed, none waived, M31 proved equivalent by eqy (not run in CI) and M37 by the proof fsb_mapped | 8822073 | `make mutants` |
+| Formal | one epoch per message, early decisions that agree with the full score and at most σ + ρt triggers at two trees of depth 2, and at small sizes ordering, exclusive ownership, nothing lost or duplicated and progress within a bound | 19 passed, 17 of them unbounded, and the carry-save tree complete at 4 operands and level by level at its full 32 operands of 22 bits with no wrap of its sum. They cover order and no loss or duplication in three FIFOs and the command queue, bank and context ownership, a log record at the FIFO head within two cycles, no trigger or confirm newly presented during a halt on ofg_trg at full size, and the wraps of the statistics counters, the epoch and the 64-bit cycle count read as CYCLE_LO then CYCLE_HI | 4b97523 | `make formal` |
+| Mutants | 30 one-line faults, half in control logic, every survivor caught or proved equivalent, at most two waived | 30 rows, all passed and none waived. 16 are in control and 14 in data, because a row redrawn for a removed data line came out as control. M31 is proved equivalent by eqy (not run in CI) and M37 by the proof fsb_mapped | 8822073 | `make mutants` |
 | Lint and elaboration | Verilator -Wall and slang with every waiver given a reason, no unintended latch, loop, undriven or multiply driven net | passed | 8822073 | `make lint`, `make elab` |
 | Bank protocol models | each model within five minutes, what it leaves out stated | four models pass, the largest 3,470,816 states in 166 s, their checks and omissions in the Interface Specification, section 11.5 (Protocol check) | b4472b2 | `make model` |
-| CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | clean clone with an empty HOME, 617 passed, 0 failed (14 failing tests listed as known issues) in 3,392 s beside a layout, test ended at 2,188 s, so both aims were missed there; the CI run of commit 2065f71 took 1,489 s in all | f9642ac | `make ci` |
+| CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | clean clone with an empty HOME, 617 passed, 0 failed (14 failing tests listed as known issues) in 3,392 s beside a layout, with test ending at 2,188 s, so both aims were missed. The CI run of commit 2065f71 took 1,489 s in all | f9642ac | `make ci` |
 | Synthesis | the full-size design synthesized and timed at 390.625 MHz | 2,836,204 cells and 280 macros, no negative setup slack, worst +279.8 ps inside a unit and +357.1 ps between units, hold +5.3 ps before layout | e3d2f7b | `make synth` |
 | Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | ofg_acc, ofg_trg, ofg_log, ofg_mdl and ofg_csr pass against the per-net port budgets, ofg_rx passed on RTL changed since, see the layout table, ofg_ist misses WC setup by 2.0 ps at one output, ofg_msg misses WC setup by 11.5 ps on its current RTL (166.1 ps before the change of its late-input logic), and ofg_fsb and ofg_cmp have not been laid out against them, so the target is missed so far | per unit | `make pnr` |
 | Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | all ten unit reset checks passed (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passed with nine unit netlists and ofg_cmp as RTL; the full netlist has not been simulated (gls::cmp_full_size) | e3d2f7b | `make gls` |
 
-Synthesis, the layout settings and gate-level simulation are described,
-with the synthesis figures of every unit, in the Implementation Notes,
-sections 1 (Synthesis), 2 (Layout) and 3 (Gate-level simulation).
+Synthesis with the figures of every unit, the layout settings and gate-level
+simulation are described in the Implementation Notes, sections 1 (Synthesis),
+2 (Layout) and 3 (Gate-level simulation).
 
-## 5. Layout
+## 4. Layout
 
-The table gives the figures of `make pnr PNR_UNITS=<unit>`. Every unit is
-laid out alone from one config and one SDC, ofg_msg and ofg_cmp at the
-reduced sizes of the Size column. WC is the slow corner and BC the fast
-corner. A unit laid out against an earlier budget table is timed against the
-current one by `PNR_RETIME=1 make pnr`, and the slack columns give those
-figures. The table generated for commit b18f5d6 moved ports of ofg_rx and
-ofg_mdl, and their slack columns have not been timed against it. The last
-column names the earlier layout of each unit against 768 ps on every port,
-which no longer counts.
+Every unit is laid out alone by `make pnr PNR_UNITS=<unit>` from one config
+and one SDC, ofg_msg and ofg_cmp at the reduced sizes of the Size column. WC
+is the slow corner and BC the fast corner. The slack of a unit laid out
+against an earlier budget table is timed against the current one by
+`PNR_RETIME=1 make pnr`. The ofg_rx and ofg_mdl slacks have not been timed
+against the table generated for commit b18f5d6, which moved some of their
+ports. The last column names the earlier layout of each unit against 768 ps on
+every port, which no longer counts. The figures are given in the table.
 
 | Unit | Size | Laid out on | Budgets | Cells | Unrouted nets | Router DRC | Setup / hold WC | Setup / hold BC | Result | Earlier layout |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -137,7 +107,14 @@ which no longer counts.
 | ofg_mdl | full | e3d2f7b | e3d2f7b | 48,521 | 0 | 0 | +20.1 / +47.4 ps | +115.0 / +27.3 ps | pass | 3317cb2, RTL changed since |
 | ofg_csr | full | b4e15b4 | b368d2f | 39,607 | 0 | 0 | +68.3 / +39.1 ps | +153.0 / +21.1 ps | pass | 94ad3db, RTL changed since |
 
-## 6. Known issues
+## 5. Release and known issues
+
+This is a pre-release with every feature of the requirements built. It
+becomes release 1.0 when every unit has passed `make pnr` against the per-net
+port budgets of `syn/pnr/port_budgets.tcl`, or has its miss listed in
+`dv/known_issues.txt` after two attempts. The latency target is missed at the
+node limit, and four nets between units leave their receivers less than
+480 ps of the cycle (`pnr::port_budget_chains`).
 
 Failing tests, missed targets and open limits are listed with a reason each
 in `dv/known_issues.txt`, and none of them is a data corruption or a hang. A
