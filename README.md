@@ -91,8 +91,9 @@ is the slow corner and BC the fast corner. The slack of a unit laid out
 against an earlier budget table is timed against the current one by
 `PNR_RETIME=1 make pnr`. The ofg_rx and ofg_mdl slacks have not been timed
 against the table generated for commit b18f5d6, which moved some of their
-ports. The last column names the earlier layout of each unit against 768 ps on
-every port, which no longer counts. The figures are given in the table.
+ports. The last column names the earlier layout of each unit, which no longer
+counts. Except for ofg_msg on commit 2065f71, these were made against 768 ps
+on every port. The figures are given in the table.
 
 | Unit | Size | Laid out on | Budgets | Cells | Unrouted nets | Router DRC | Setup / hold WC | Setup / hold BC | Result | Earlier layout |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
