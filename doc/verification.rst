@@ -1101,7 +1101,9 @@ outcome at the ports, registers, counters or status words. The rows that the
 earlier modules reached only in part, and the two decision rows, have a test
 of their own in ``top.test_spec_meet``, which sweeps an offset where the exact
 cycle relation needs it and fails when the relation is never hit. The table
-gives the tests per row, with module names of the top suite.
+also holds the key lookup of a buy or sell against its message's abort, a
+rule of the Interface Specification, section 7.2. It gives the tests per row,
+with module names of the top suite.
 
 .. list-table::
    :header-rows: 1
@@ -1171,6 +1173,11 @@ gives the tests per row, with module names of the top suite.
      - ``test_spec_meet::test_canary_vectors_meet_live_messages``
    * - Decision of a message against its abort
      - ``test_spec_meet::test_decision_meets_abort``
+   * - Key lookup of a buy against its message's abort, the lookup returning
+       one cycle after the abort
+     - ``test_abort_lookup::test_buy_lookup_after_abort``, which holds the
+       lookup with an ``inst_map`` on the message's slot, swept over 24
+       cycles, and fails when no lookup returns after the abort
    * - Two decisions fixed in one cycle
      - ``test_spec_meet::test_two_decisions_in_one_cycle``
    * - Log writes against image or canary reads
