@@ -713,10 +713,10 @@ Decisions and scores each leave through one output register, one per cycle.
 Waiting decisions go first, then slot 0, then slot 1, and a decision that is
 not sent waits in its context. An abort closes the context and drops its
 waiting decision, and a decision taken in the abort cycle is dropped too,
-because it would leave after that cycle. ``acc_fsb_busy`` is formed from
-registers only. It covers the leaf read cycle after an exit and every waiting
-decision and score, but not the exit cycle itself, in which fsb relies on
-``cmp_fsb_busy`` (section 2.4).
+because it would leave after that cycle. ``acc_fsb_busy`` is a register,
+loaded with the next values of its terms. It covers the leaf read cycle after
+an exit and every waiting decision and score, but not the exit cycle itself,
+in which fsb relies on ``cmp_fsb_busy`` (section 2.4).
 
 2.7 Triggers (ofg_trg)
 ----------------------
@@ -1080,7 +1080,7 @@ valid/ready unless the table says there is no back-pressure.
    * - acc, fsb
      - Decisions, scores, busy flags, abort
      - At most one decision per cycle, none for a context after its abort
-       cycle. ``acc_fsb_busy`` comes from registers only (section 2.6)
+       cycle. ``acc_fsb_busy`` is a register (section 2.6)
    * - fsb, trg
      - Decision stream
      - One beat per cycle, decisions out of message order, frame end after

@@ -469,7 +469,8 @@ module ofg_acc (
   // ==========================================================================
   // Context update
   // ==========================================================================
-  wire [CTX-1:0] busy;
+  reg  [CTX-1:0] busy_q;
+  wire [CTX-1:0] busy_next;
 
   generate
     for (gc = 0; gc < CTX; gc = gc + 1) begin : g_ctx
@@ -483,6 +484,12 @@ module ofg_acc (
       wire [SLOTS-1:0] done_here = slot_done & hit;
       wire dec_park = |(decide_here & ~dec_send);
       wire score_park = |(done_here & ~score_send);
+
+      // next values of the busy terms
+      wire hit_next = (slot_used[0] & (cmp_acc_slot_ctx[0+:CTX_W] == CODE)) |
+                      (slot_used[1] & (cmp_acc_slot_ctx[CTX_W+:CTX_W] == CODE));
+      wire dec_wait_next = ~alloc & (dec_park | (dec_wait_q[gc] & ~(abort_hit[gc] | dec_pick[gc])));
+      wire score_wait_next = ~alloc & (score_park | (score_wait_q[gc] & ~score_pick[gc]));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -538,13 +545,22 @@ module ofg_acc (
         end
       end
 
-      // The exit cycle is left out, so busy comes from registers only. cmp
-      // holds cmp_fsb_busy for the context of every exit in that cycle, and
-      // fsb releases a context only while both flags are clear.
-      assign busy[gc] = (|hit) | dec_wait_q[gc] | score_wait_q[gc];
+      // The exit cycle is left out, because cmp holds cmp_fsb_busy for the
+      // context of every exit in that cycle, and fsb releases a context only
+      // while both flags are clear. Busy is registered from the next values
+      // of its terms, so the port sees no logic behind the slot registers.
+      assign busy_next[gc] = hit_next | dec_wait_next | score_wait_next;
     end
   endgenerate
 
-  assign acc_fsb_busy = busy;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= {CTX{1'b0}};
+    end else begin
+      busy_q <= busy_next;
+    end
+  end
+
+  assign acc_fsb_busy = busy_q;
 
 endmodule

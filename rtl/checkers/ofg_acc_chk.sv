@@ -27,6 +27,10 @@ module ofg_acc_chk #(
     input wire [      CTX_W-1:0] acc_fsb_score_ctx,
     input wire [           23:0] acc_fsb_score,
     input wire [        CTX-1:0] acc_fsb_busy,
+    input wire [            1:0] read_valid_q,
+    input wire [    2*CTX_W-1:0] read_ctx_q,
+    input wire [        CTX-1:0] dec_wait_q,
+    input wire [        CTX-1:0] score_wait_q,
     input wire [     CTX*24-1:0] low_q,
     input wire [     CTX*24-1:0] high_q,
     input wire [CTX*COUNT_W-1:0] remaining_q,
@@ -177,6 +181,15 @@ module ofg_acc_chk #(
 
   wire alloc_busy = fsb_ctx_alloc_valid && acc_fsb_busy[fsb_ctx_alloc_ctx];
 
+  // busy, registered a cycle ahead, against the state it stands for
+  logic [CTX-1:0] busy_terms;
+
+  always_comb begin
+    busy_terms = dec_wait_q | score_wait_q;
+    if (read_valid_q[0]) busy_terms[read_ctx_q[0+:CTX_W]] = 1'b1;
+    if (read_valid_q[1]) busy_terms[read_ctx_q[CTX_W+:CTX_W]] = 1'b1;
+  end
+
   // ==========================================================================
   // Profile writes
   // ==========================================================================
@@ -237,6 +250,9 @@ module ofg_acc_chk #(
   a_alloc_idle :
   assert property (@(posedge clk) disable iff (off) !alloc_busy);
 
+  a_busy_terms :
+  assert property (@(posedge clk) disable iff (off) acc_fsb_busy == busy_terms);
+
   a_one_decision :
   assert property (@(posedge clk) disable iff (off) !dec_twice);
 
@@ -289,6 +305,7 @@ module ofg_acc_chk #(
       f_low_below_high : assert (order_bad == '0);
       f_done_equal : assert (done_bad == '0);
       f_alloc_idle : assert (!alloc_busy);
+      f_busy_terms : assert (acc_fsb_busy == busy_terms);
       f_one_decision : assert (!dec_twice);
       f_decision_owed : assert (!dec_lost);
       f_one_score : assert (!score_twice);
