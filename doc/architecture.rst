@@ -467,7 +467,10 @@ a canary beat from mdl in a cycle in which the msg announce rebuilt by fsb
 (section 2.2) is not valid. Port 1 takes the derived beat of up to six features
 from ist. Both ports accept an announce only while ``cmp_fsb_ready`` is high,
 which guarantees every group queue room for the pushes two cycles later, so a
-landing is never lost.
+landing is never lost. ``msg_fsb_ann_rx`` arrives late in its cycle, so the
+msg and canary takes are registered for both of its values, and its registered
+value selects between them in the next cycle. The take report to mdl has a
+register of its own, with ``msg_fsb_ann_rx`` as the select in front of it.
 
 The announce is registered, and in the next cycle its feature ids and the
 context's bank address the directory. The directory gives, per bank, feature
@@ -506,8 +509,11 @@ land gets length 0.
 
 The eight contexts are allocated in ring order. Each keeps its bank, flags,
 announced and landed counts, end event, map result, decision, score and
-decision cycle. An end event with ABORT queues the context for an abort, and
-one abort per cycle goes to acc. The decision is settled in that cycle: a
+decision cycle. The epoch and flags of a msg allocation arrive late in the
+cycle, so they are registered first and written to the context one cycle
+later, and every read of the context takes them from those registers until
+then. An end event with ABORT queues the context for an abort, and one abort
+per cycle goes to acc. The decision is settled in that cycle: a
 decision of acc in that cycle or earlier stands, and otherwise the context
 gets none with ABORT. A context of unknown type or without a bank gets none at
 its end event.

@@ -27,10 +27,15 @@ module ofg_fsb_chk #(
     input logic [     15:0] mdl_fsb_cny_alloc_epoch,
 
     // landing port 0
-    input logic             msg_fsb_ann_valid,
+    input logic             msg_fsb_ann_open,
     input logic             fsb_msg_ann_ready,
     input logic [CTX_W-1:0] msg_fsb_ann_ctx,
-    input logic [      7:0] msg_fsb_ann_mask,
+    input logic [      7:0] msg_fsb_ann_now,
+    input logic [      7:0] msg_fsb_ann_wait,
+    input logic [     23:0] msg_fsb_ann_lane,
+    input logic             msg_fsb_ann_rx,
+    input logic [      3:0] rx_msg_bytes,
+    input logic             mdl_fsb_cny_ann_valid,
     input logic [     47:0] msg_fsb_ann_feat,
     input logic             msg_fsb_land_valid,
     input logic [CTX_W-1:0] msg_fsb_land_ctx,
@@ -127,8 +132,6 @@ module ofg_fsb_chk #(
     input logic         pw_directory,
 
     // internal
-    input logic              msg_take,
-    input logic              cny_take,
     input logic              ist_take,
     input logic              retire_fire,
     input logic [ CTX_W-1:0] retire_ctx,
@@ -182,6 +185,24 @@ module ofg_fsb_chk #(
       end
     end
   end
+
+  // ==========================================================================
+  // Announce handshake at the ports
+  // ==========================================================================
+  // The msg announce is completed by the rx byte count, and the canary takes
+  // only a cycle that msg leaves free.
+  logic [7:0] msg_fsb_ann_mask;
+
+  always_comb begin
+    for (int i = 0; i < 8; i++) begin
+      msg_fsb_ann_mask[i] = msg_fsb_ann_now[i] ||
+          (msg_fsb_ann_rx && msg_fsb_ann_wait[i] && {1'b0, msg_fsb_ann_lane[3*i+:3]} < rx_msg_bytes);
+    end
+  end
+
+  wire msg_fsb_ann_valid = msg_fsb_ann_open && msg_fsb_ann_mask != 8'd0;
+  wire msg_take = msg_fsb_ann_valid && fsb_msg_ann_ready;
+  wire cny_take = mdl_fsb_cny_ann_valid && fsb_msg_ann_ready && !msg_fsb_ann_valid;
 
   // ==========================================================================
   // Announce shadow, two stages
@@ -478,9 +499,6 @@ module ofg_fsb_chk #(
   a_announce_with_room :
   assert property (@(posedge clk) disable iff (off)
       !(msg_take || cny_take || ist_take) || cmp_fsb_ready);
-
-  a_canary_yields :
-  assert property (@(posedge clk) disable iff (off) !(cny_take && msg_fsb_ann_valid));
 
   a_canary_taken :
   assert property (@(posedge clk) disable iff (off) fsb_mdl_cny_ann_taken == $past(cny_take));

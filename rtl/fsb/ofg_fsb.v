@@ -306,84 +306,119 @@ module ofg_fsb (
   output wire fsb_pw_ready;
 
   // ==========================================================================
-  // Msg announce
+  // Announce inputs
   // ==========================================================================
-  // The msg announce is completed here from the byte count of the word that
-  // rx hands msg in this cycle, because that count arrives too late to pass
-  // through msg. A waiting slot lands when the count exceeds its lane.
-  reg [SLOTS-1:0] msg_fsb_ann_mask;
-  integer m;
+  // The byte count of the word that rx hands msg in the same cycle completes
+  // the msg announce, and a waiting slot lands when that count exceeds its
+  // lane. msg_fsb_ann_rx arrives too late in its cycle for the take, so each
+  // take is registered for both of its values and the registered
+  // msg_fsb_ann_rx selects between them in the announce stage. Bit 1 of a
+  // take holds the value for msg taking an rx data item.
+  reg                      run_q;
+  reg     [           1:0] msg_take_q;
+  reg     [           1:0] cny_take_q;
+  reg                      cny_taken_q;
+  reg     [     SLOTS-1:0] ann_now_q;
+  reg     [     SLOTS-1:0] ann_hit_q;
+  reg                      ann_rx_q;
+  reg     [     CTX_W-1:0] ann_ctx_q;
+  reg     [SLOTS*ID_W-1:0] ann_feat_q;
+  reg     [     CTX_W-1:0] cny_ctx_q;
+  reg     [     SLOTS-1:0] cny_mask_q;
+  reg     [SLOTS*ID_W-1:0] cny_feat_q;
+  reg     [     SLOTS-1:0] ann_hit;
+  integer                  m;
 
   always @(*) begin
     for (m = 0; m < SLOTS; m = m + 1) begin
-      msg_fsb_ann_mask[m] = msg_fsb_ann_now[m] || (msg_fsb_ann_rx && msg_fsb_ann_wait[m] &&
-                            ({1'b0, msg_fsb_ann_lane[3*m+:3]} < rx_msg_bytes));
+      ann_hit[m] = msg_fsb_ann_wait[m] && ({1'b0, msg_fsb_ann_lane[3*m+:3]} < rx_msg_bytes);
     end
   end
 
-  wire msg_fsb_ann_valid = msg_fsb_ann_open && (|msg_fsb_ann_mask);
-
-  // ==========================================================================
-  // Announce acceptance
-  // ==========================================================================
   // An announce is taken only while cmp guarantees room for the pushes two
   // cycles later. The canary announces only in a cycle that msg leaves free.
-  // Its take is reported to mdl one cycle later, because the msg announce
-  // valid arrives too late to return to mdl in the same cycle.
-  reg  run_q;
-
   wire land_open = run_q & cmp_fsb_ready;
-  wire cny_ready = land_open & ~msg_fsb_ann_valid;
+  wire ann_now_any = msg_fsb_ann_open & (|msg_fsb_ann_now);
+  wire ann_rx_any = msg_fsb_ann_open & (|(msg_fsb_ann_now | ann_hit));
+  wire cny_open = land_open & mdl_fsb_cny_ann_valid;
+  wire [1:0] msg_take = {land_open & ann_rx_any, land_open & ann_now_any};
+  wire [1:0] cny_take = {cny_open & ~ann_rx_any, cny_open & ~ann_now_any};
 
   assign fsb_msg_ann_ready = land_open;
   assign fsb_ist_ann_ready = land_open;
   assign fsb_pw_ready      = run_q;
 
-  wire                      msg_take = msg_fsb_ann_valid & fsb_msg_ann_ready;
-  wire                      cny_take = mdl_fsb_cny_ann_valid & cny_ready;
-  wire                      ist_take = ist_fsb_ann_valid & fsb_ist_ann_ready;
+  // The canary take report to mdl has a register of its own behind a select
+  // by msg_fsb_ann_rx, because the announce stage select has a large fanout
+  // and the report must leave a register.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q       <= 1'b0;
+      msg_take_q  <= 2'b00;
+      cny_take_q  <= 2'b00;
+      cny_taken_q <= 1'b0;
+      ann_now_q   <= {SLOTS{1'b0}};
+      ann_hit_q   <= {SLOTS{1'b0}};
+      ann_rx_q    <= 1'b0;
+      ann_ctx_q   <= {CTX_W{1'b0}};
+      cny_ctx_q   <= {CTX_W{1'b0}};
+      cny_mask_q  <= {SLOTS{1'b0}};
+    end else begin
+      run_q       <= 1'b1;
+      msg_take_q  <= msg_take;
+      cny_take_q  <= cny_take;
+      cny_taken_q <= cny_take[msg_fsb_ann_rx];
+      ann_now_q   <= msg_fsb_ann_now;
+      ann_hit_q   <= ann_hit;
+      ann_rx_q    <= msg_fsb_ann_rx;
+      ann_ctx_q   <= msg_fsb_ann_ctx;
+      cny_ctx_q   <= mdl_fsb_cny_ann_ctx;
+      cny_mask_q  <= mdl_fsb_cny_ann_mask;
+    end
+  end
+
+  always @(posedge clk) begin
+    ann_feat_q <= msg_fsb_ann_feat;
+    cny_feat_q <= mdl_fsb_cny_ann_feat;
+  end
+
+  assign fsb_mdl_cny_ann_taken = cny_taken_q;
 
   // ==========================================================================
   // Announce stage
   // ==========================================================================
-  reg                       main_valid_s1;
-  reg                       main_cny_s1;
-  reg  [         CTX_W-1:0] main_ctx_s1;
-  reg  [         SLOTS-1:0] main_mask_s1;
-  reg  [    SLOTS*ID_W-1:0] main_feat_s1;
-  reg                       ist_valid_s1;
-  reg  [         CTX_W-1:0] ist_ctx_s1;
-  reg  [     IST_SLOTS-1:0] ist_mask_s1;
-  reg  [IST_SLOTS*ID_W-1:0] ist_feat_s1;
+  wire msg_take_s1 = msg_take_q[ann_rx_q];
+  wire cny_take_s1 = cny_take_q[ann_rx_q];
+  wire [SLOTS-1:0] msg_mask_s1 = ann_now_q | (ann_hit_q & {SLOTS{ann_rx_q}});
+
+  wire main_valid_s1 = msg_take_s1 | cny_take_s1;
+  wire main_cny_s1 = cny_take_s1;
+  wire [CTX_W-1:0] main_ctx_s1 = cny_take_s1 ? cny_ctx_q : ann_ctx_q;
+  wire [SLOTS-1:0] main_mask_s1 = msg_take_s1 ? msg_mask_s1 :
+                                  (cny_take_s1 ? cny_mask_q : {SLOTS{1'b0}});
+  wire [SLOTS*ID_W-1:0] main_feat_s1 = cny_take_s1 ? cny_feat_q : ann_feat_q;
+
+  wire ist_take = ist_fsb_ann_valid & fsb_ist_ann_ready;
+
+  reg ist_valid_s1;
+  reg [CTX_W-1:0] ist_ctx_s1;
+  reg [IST_SLOTS-1:0] ist_mask_s1;
+  reg [IST_SLOTS*ID_W-1:0] ist_feat_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_q         <= 1'b0;
-      main_valid_s1 <= 1'b0;
-      main_cny_s1   <= 1'b0;
-      main_ctx_s1   <= {CTX_W{1'b0}};
-      main_mask_s1  <= {SLOTS{1'b0}};
-      ist_valid_s1  <= 1'b0;
-      ist_ctx_s1    <= {CTX_W{1'b0}};
-      ist_mask_s1   <= {IST_SLOTS{1'b0}};
+      ist_valid_s1 <= 1'b0;
+      ist_ctx_s1   <= {CTX_W{1'b0}};
+      ist_mask_s1  <= {IST_SLOTS{1'b0}};
     end else begin
-      run_q <= 1'b1;
-      main_valid_s1 <= msg_take | cny_take;
-      main_cny_s1 <= cny_take;
-      main_ctx_s1 <= cny_take ? mdl_fsb_cny_ann_ctx : msg_fsb_ann_ctx;
-      main_mask_s1  <= msg_take ? msg_fsb_ann_mask :
-                       (cny_take ? mdl_fsb_cny_ann_mask : {SLOTS{1'b0}});
       ist_valid_s1 <= ist_take;
-      ist_ctx_s1 <= ist_fsb_ann_ctx;
-      ist_mask_s1 <= ist_take ? ist_fsb_ann_mask : {IST_SLOTS{1'b0}};
+      ist_ctx_s1   <= ist_fsb_ann_ctx;
+      ist_mask_s1  <= ist_take ? ist_fsb_ann_mask : {IST_SLOTS{1'b0}};
     end
   end
 
-  assign fsb_mdl_cny_ann_taken = main_cny_s1;
-
   always @(posedge clk) begin
-    main_feat_s1 <= cny_take ? mdl_fsb_cny_ann_feat : msg_fsb_ann_feat;
-    ist_feat_s1  <= ist_fsb_ann_feat;
+    ist_feat_s1 <= ist_fsb_ann_feat;
   end
 
   // ==========================================================================

@@ -202,7 +202,7 @@ module ofg_fsb_ctx (
   output reg fsb_ctx_alloc_valid;
   output reg [CTX_W-1:0] fsb_ctx_alloc_ctx;
   output reg fsb_ctx_alloc_bank;
-  output reg fsb_ctx_alloc_live;
+  output wire fsb_ctx_alloc_live;
 
   // retire stream
   output reg fsb_log_valid;
@@ -243,20 +243,48 @@ module ofg_fsb_ctx (
   assign alloc_fire   = msg_alloc | cny_alloc;
   assign alloc_canary = cny_alloc;
 
-  wire alloc_bank = msg_alloc ? msg_fsb_alloc_bank : mdl_fsb_cny_alloc_bank;
-  wire alloc_unevaluated = msg_fsb_alloc_flags[OFG_FLAG_UNKNOWN] | msg_fsb_alloc_flags[OFG_FLAG_NO_MODEL];
-  wire alloc_live = cny_alloc | ~alloc_unevaluated;
-  wire alloc_holds = msg_alloc & ~msg_fsb_alloc_flags[OFG_FLAG_NO_MODEL];
+  wire                   alloc_bank = msg_alloc ? msg_fsb_alloc_bank : mdl_fsb_cny_alloc_bank;
 
-  reg [OFG_FLAGS_W-1:0] alloc_flags;
+  // ==========================================================================
+  // Late allocation fields
+  // ==========================================================================
+  // The epoch and flags of a msg allocation arrive late in the cycle, so they
+  // go straight into registers and are written to their context one cycle
+  // after the allocation. Every reader of the epoch, flags, live and holds
+  // state goes through the views below, which forward the pending write.
+  reg                    late_valid_q;
+  reg  [      CTX_W-1:0] late_ctx_q;
+  reg  [OFG_EPOCH_W-1:0] late_epoch_q;
+  reg  [OFG_FLAGS_W-1:0] late_flags_q;
+  reg                    cny_alloc_q;
 
-  always @(*) begin
-    alloc_flags = msg_fsb_alloc_flags;
-    if (cny_alloc) begin
-      alloc_flags = {OFG_FLAGS_W{1'b0}};
-      alloc_flags[OFG_FLAG_CANARY] = 1'b1;
+  // The flags reset with NO_MODEL set, so fsb_ctx_alloc_live is low in reset.
+  localparam [OFG_FLAGS_W-1:0] FLAGS_RESET = 1 << OFG_FLAG_NO_MODEL;
+  localparam [OFG_FLAGS_W-1:0] CNY_FLAGS = 1 << OFG_FLAG_CANARY;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_valid_q <= 1'b0;
+      late_ctx_q   <= {CTX_W{1'b0}};
+      late_flags_q <= FLAGS_RESET;
+      cny_alloc_q  <= 1'b0;
+    end else begin
+      late_valid_q <= msg_alloc;
+      late_ctx_q   <= alloc_ctx;
+      late_flags_q <= msg_fsb_alloc_flags;
+      cny_alloc_q  <= cny_alloc;
     end
   end
+
+  always @(posedge clk) begin
+    late_epoch_q <= msg_fsb_alloc_epoch;
+  end
+
+  wire late_live = ~late_flags_q[OFG_FLAG_UNKNOWN] & ~late_flags_q[OFG_FLAG_NO_MODEL];
+  wire late_holds = ~late_flags_q[OFG_FLAG_NO_MODEL];
+  wire [CTX-1:0] late_hit = {{(CTX - 1) {1'b0}}, late_valid_q} << late_ctx_q;
+
+  assign fsb_ctx_alloc_live = cny_alloc_q | late_live;
 
   // ==========================================================================
   // Cycle counter
@@ -292,6 +320,25 @@ module ofg_fsb_ctx (
   reg [OFG_FLAGS_W-1:0] flags_q[0:CTX-1];
   reg [NEED_W-1:0] need_q[0:CTX-1];
   reg [NEED_W-1:0] landed_q[0:CTX-1];
+  reg [OFG_EPOCH_W-1:0] epoch_q[0:CTX-1];
+
+  // ==========================================================================
+  // Context views
+  // ==========================================================================
+  reg [CTX-1:0] live_view;
+  reg [CTX-1:0] holds_view;
+  reg [OFG_FLAGS_W-1:0] flags_view[0:CTX-1];
+  reg [OFG_EPOCH_W-1:0] epoch_view[0:CTX-1];
+  integer v;
+
+  always @(*) begin
+    for (v = 0; v < CTX; v = v + 1) begin
+      live_view[v]  = late_hit[v] ? late_live : live_q[v];
+      holds_view[v] = late_hit[v] ? late_holds : holds_q[v];
+      flags_view[v] = late_hit[v] ? late_flags_q : flags_q[v];
+      epoch_view[v] = late_hit[v] ? late_epoch_q : epoch_q[v];
+    end
+  end
 
   // ==========================================================================
   // Abort events
@@ -322,7 +369,7 @@ module ofg_fsb_ctx (
     if (abort_pick) begin
       abort_next[abort_pick_ctx] = 1'b0;
     end
-    if (msg_end_abort && live_q[msg_fsb_end_ctx]) begin
+    if (msg_end_abort && live_view[msg_fsb_end_ctx]) begin
       abort_next[msg_fsb_end_ctx] = 1'b1;
     end
     if (cny_end_abort) begin
@@ -372,7 +419,7 @@ module ofg_fsb_ctx (
       // none of fsb's own: no evaluation at the end event, or an abort
       // before acc decided
       own_none[e] = !decided_q[e] && !hit_acc_dec[e] &&
-                    ((hit_msg_end[e] && !live_q[e]) || hit_abort[e]);
+                    ((hit_msg_end[e] && !live_view[e]) || hit_abort[e]);
 
       flags_add[e] = {OFG_FLAGS_W{1'b0}};
       if (hit_msg_end[e]) begin
@@ -441,8 +488,8 @@ module ofg_fsb_ctx (
         if (alloc_fire && alloc_ctx == c[CTX_W-1:0]) begin
           bank_q[c]       <= alloc_bank;
           canary_q[c]     <= cny_alloc;
-          live_q[c]       <= alloc_live;
-          holds_q[c]      <= alloc_holds;
+          live_q[c]       <= cny_alloc;
+          holds_q[c]      <= 1'b0;
           end_seen_q[c]   <= 1'b0;
           map_seen_q[c]   <= 1'b0;
           done_seen_q[c]  <= 1'b0;
@@ -453,7 +500,7 @@ module ofg_fsb_ctx (
           mapped_q[c]     <= 1'b0;
           enable_q[c]     <= 1'b0;
           decision_q[c]   <= OFG_DEC_NONE;
-          flags_q[c]      <= alloc_flags;
+          flags_q[c]      <= cny_alloc ? CNY_FLAGS : {OFG_FLAGS_W{1'b0}};
           need_q[c]       <= {NEED_W{1'b0}};
           landed_q[c]     <= {NEED_W{1'b0}};
         end else begin
@@ -482,10 +529,14 @@ module ofg_fsb_ctx (
             dec_abort_q[c] <= hit_abort[c] | (hit_msg_end[c] & msg_fsb_end_flags[OFG_FLAG_ABORT]);
             decision_q[c]  <= OFG_DEC_NONE;
           end
+          if (late_hit[c]) begin
+            live_q[c]  <= late_live;
+            holds_q[c] <= late_holds;
+          end
           need_q[c]   <= need_q[c] + need_add[c];
           landed_q[c] <= landed_q[c] + land_add[c];
 
-          flags_q[c]  <= flags_q[c] | flags_add[c];
+          flags_q[c]  <= flags_view[c] | flags_add[c];
         end
       end
     end
@@ -495,7 +546,6 @@ module ofg_fsb_ctx (
   // Context payload
   // ==========================================================================
   reg [OFG_SEQ_W-1:0] seq_q[0:CTX-1];
-  reg [OFG_EPOCH_W-1:0] epoch_q[0:CTX-1];
   reg [OFG_STAMP_W-1:0] stamp_q[0:CTX-1];
   reg [OFG_FRAME_W-1:0] frame_q[0:CTX-1];
   reg [OFG_SLOT_W-1:0] slot_q[0:CTX-1];
@@ -506,8 +556,10 @@ module ofg_fsb_ctx (
   integer p;
 
   always @(posedge clk) begin
+    if (late_valid_q) begin
+      epoch_q[late_ctx_q] <= late_epoch_q;
+    end
     if (msg_alloc) begin
-      epoch_q[alloc_ctx] <= msg_fsb_alloc_epoch;
       seq_q[alloc_ctx]   <= msg_fsb_alloc_seq;
       frame_q[alloc_ctx] <= msg_fsb_alloc_frame;
       stamp_q[alloc_ctx] <= msg_fsb_alloc_stamp;
@@ -541,7 +593,7 @@ module ofg_fsb_ctx (
                     (landed_q[retire_ctx] == need_q[retire_ctx]);
   wire drained = ~cmp_fsb_busy[retire_ctx] & ~acc_fsb_busy[retire_ctx];
   wire settled = decided_q[retire_ctx] & ~beat_owed[retire_ctx] & ~abort_wait_q[retire_ctx] &
-                 (score_done_q[retire_ctx] | aborted_q[retire_ctx] | ~live_q[retire_ctx]);
+                 (score_done_q[retire_ctx] | aborted_q[retire_ctx] | ~live_view[retire_ctx]);
 
   assign retire_fire = ~ring_empty & counts_met & drained & settled;
 
@@ -569,12 +621,10 @@ module ofg_fsb_ctx (
       fsb_ctx_alloc_valid <= 1'b0;
       fsb_ctx_alloc_ctx   <= {CTX_W{1'b0}};
       fsb_ctx_alloc_bank  <= 1'b0;
-      fsb_ctx_alloc_live  <= 1'b0;
     end else begin
       fsb_ctx_alloc_valid <= alloc_fire;
       fsb_ctx_alloc_ctx   <= alloc_ctx;
       fsb_ctx_alloc_bank  <= alloc_bank;
-      fsb_ctx_alloc_live  <= alloc_live;
     end
   end
 
@@ -592,10 +642,10 @@ module ofg_fsb_ctx (
       fsb_mdl_cny_done_abort <= 1'b0;
     end else begin
       fsb_log_valid          <= retire_log;
-      fsb_mdl_release_valid  <= retire_fire & holds_q[retire_ctx];
+      fsb_mdl_release_valid  <= retire_fire & holds_view[retire_ctx];
       fsb_mdl_release_bank   <= bank_q[retire_ctx];
       fsb_mdl_cny_done_valid <= retire_fire & canary_q[retire_ctx];
-      fsb_mdl_cny_done_abort <= flags_q[retire_ctx][OFG_FLAG_ABORT];
+      fsb_mdl_cny_done_abort <= flags_view[retire_ctx][OFG_FLAG_ABORT];
     end
   end
 
@@ -609,8 +659,8 @@ module ofg_fsb_ctx (
       fsb_log_slot           <= log_slot;
       fsb_log_score          <= log_score;
       fsb_log_decision       <= decision_q[retire_ctx];
-      fsb_log_flags          <= flags_q[retire_ctx];
-      fsb_log_epoch          <= epoch_q[retire_ctx];
+      fsb_log_flags          <= flags_view[retire_ctx];
+      fsb_log_epoch          <= epoch_view[retire_ctx];
       fsb_log_cycle          <= dec_cycle_q[retire_ctx];
       fsb_mdl_cny_done_score <= score_q[retire_ctx];
     end
@@ -624,9 +674,9 @@ module ofg_fsb_ctx (
     for (s = 0; s < CTX; s = s + 1) begin : g_state
       assign ctx_decision[s*DEC_W+:DEC_W]              = decision_q[s];
       assign ctx_dec_score[s*OFG_SCORE_W+:OFG_SCORE_W] = dec_score_q[s];
-      assign ctx_flags[s*OFG_FLAGS_W+:OFG_FLAGS_W]     = flags_q[s];
+      assign ctx_flags[s*OFG_FLAGS_W+:OFG_FLAGS_W]     = flags_view[s];
       assign ctx_seq[s*OFG_SEQ_W+:OFG_SEQ_W]           = seq_q[s];
-      assign ctx_epoch[s*OFG_EPOCH_W+:OFG_EPOCH_W]     = epoch_q[s];
+      assign ctx_epoch[s*OFG_EPOCH_W+:OFG_EPOCH_W]     = epoch_view[s];
       assign ctx_stamp[s*OFG_STAMP_W+:OFG_STAMP_W]     = stamp_q[s];
       assign ctx_frame[s*OFG_FRAME_W+:OFG_FRAME_W]     = frame_q[s];
       assign ctx_slot[s*OFG_SLOT_W+:OFG_SLOT_W]        = slot_q[s];
