@@ -9,29 +9,37 @@ module ofg_cmp_chk #(
     parameter int DEPTH_MIN = 4,
     parameter int CTX       = 8,
     parameter int CTX_W     = 3,
-    parameter int PORTS     = 2
+    parameter int PORTS     = 2,
+    parameter int FEATS     = 8,
+    parameter int IST_FEATS = 6,
+    parameter int FEAT_W    = 16
 ) (
-    input wire                      clk,
-    input wire                      rst_n,
-    input wire                      fsb_ctx_alloc_valid,
-    input wire [         CTX_W-1:0] fsb_ctx_alloc_ctx,
-    input wire [         PORTS-1:0] fsb_cmp_push_valid,
-    input wire                      cmp_fsb_ready,
-    input wire [           CTX-1:0] cmp_fsb_busy,
-    input wire [               1:0] cmp_acc_slot_valid,
-    input wire [       2*CTX_W-1:0] cmp_acc_slot_ctx,
-    input wire [      2*GROUPS-1:0] cmp_acc_exit_valid,
-    input wire [      2*GROUPS-1:0] cmp_acc_exit_slot,
-    input wire [2*GROUPS*POS_W-1:0] cmp_acc_exit_leaf,
-    input wire [         2*CTX-1:0] ctx_shape_q,
-    input wire [           CTX-1:0] ctx_evaluated,
-    input wire [           CTX-1:0] update_busy,
-    input wire                      mdl_pw_valid,
-    input wire [               2:0] mdl_pw_table,
-    input wire                      mdl_pw_bank,
-    input wire [              11:0] mdl_pw_addr,
-    input wire                      pw_write,
-    input wire                      cmp_pw_ready
+    input wire                          clk,
+    input wire                          rst_n,
+    input wire                          fsb_ctx_alloc_valid,
+    input wire [             CTX_W-1:0] fsb_ctx_alloc_ctx,
+    input wire [             PORTS-1:0] fsb_cmp_push_valid,
+    input wire                          fsb_cmp_push_cny,
+    input wire [      FEATS*FEAT_W-1:0] msg_cmp_land_value,
+    input wire [  IST_FEATS*FEAT_W-1:0] ist_cmp_land_value,
+    input wire [      FEATS*FEAT_W-1:0] mdl_cmp_cny_land_value,
+    input wire [PORTS*FEATS*FEAT_W-1:0] stage_value_q,
+    input wire                          cmp_fsb_ready,
+    input wire [               CTX-1:0] cmp_fsb_busy,
+    input wire [                   1:0] cmp_acc_slot_valid,
+    input wire [           2*CTX_W-1:0] cmp_acc_slot_ctx,
+    input wire [          2*GROUPS-1:0] cmp_acc_exit_valid,
+    input wire [          2*GROUPS-1:0] cmp_acc_exit_slot,
+    input wire [    2*GROUPS*POS_W-1:0] cmp_acc_exit_leaf,
+    input wire [             2*CTX-1:0] ctx_shape_q,
+    input wire [               CTX-1:0] ctx_evaluated,
+    input wire [               CTX-1:0] update_busy,
+    input wire                          mdl_pw_valid,
+    input wire [                   2:0] mdl_pw_table,
+    input wire                          mdl_pw_bank,
+    input wire [                  11:0] mdl_pw_addr,
+    input wire                          pw_write,
+    input wire                          cmp_pw_ready
 );
 
   // Assertions sample rst_n for disable iff, which Verilator reports against
@@ -149,6 +157,33 @@ module ofg_cmp_chk #(
   assert property (@(posedge clk) disable iff (off) !alloc_busy);
 
   // ==========================================================================
+  // Landing values
+  // ==========================================================================
+  // The staged values of a pushed port are those of its source in the push
+  // cycle, the canary vector on port 0 when fsb_cmp_push_cny is set.
+  logic [           PORTS-1:0] value_due_q;
+  logic [    FEATS*FEAT_W-1:0] main_value_q;
+  logic [IST_FEATS*FEAT_W-1:0] ist_value_q;
+  logic                        value_bad;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) value_due_q <= '0;
+    else value_due_q <= fsb_cmp_push_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    main_value_q <= fsb_cmp_push_cny ? mdl_cmp_cny_land_value : msg_cmp_land_value;
+    ist_value_q  <= ist_cmp_land_value;
+  end
+
+  assign value_bad =
+      (value_due_q[0] && stage_value_q[0+:FEATS*FEAT_W] != main_value_q) ||
+      (value_due_q[1] && stage_value_q[FEATS*FEAT_W+:IST_FEATS*FEAT_W] != ist_value_q);
+
+  a_stage_values :
+  assert property (@(posedge clk) disable iff (off) !value_bad);
+
+  // ==========================================================================
   // Exit slots
   // ==========================================================================
   logic slot_bad;
@@ -259,6 +294,7 @@ module ofg_cmp_chk #(
       f_pw_ready_steady : assert (!pw_ready_fell);
       f_push_promised : assert (!push_unpromised);
       f_alloc_idle : assert (!alloc_busy);
+      f_stage_values : assert (!value_bad);
       f_slot_order : assert (!slot_bad);
       f_exit_has_slot : assert (!orphan);
       f_exit_after_alloc : assert (!before_alloc);
@@ -518,7 +554,10 @@ bind ofg_cmp ofg_cmp_chk #(
     .DEPTH_MIN(DEPTH_MIN),
     .CTX      (CTX),
     .CTX_W    (CTX_W),
-    .PORTS    (PORTS)
+    .PORTS    (PORTS),
+    .FEATS    (FEATS),
+    .IST_FEATS(IST_FEATS),
+    .FEAT_W   (OFG_FEAT_W)
 ) u_chk (.*);
 
 bind ofg_cmp_lanes ofg_cmp_lanes_chk #(

@@ -40,7 +40,6 @@ module ofg_fsb_chk #(
     input logic             msg_fsb_land_valid,
     input logic [CTX_W-1:0] msg_fsb_land_ctx,
     input logic [      7:0] msg_fsb_land_mask,
-    input logic [    127:0] msg_fsb_land_value,
     input logic             fsb_mdl_cny_ann_taken,
     input logic [CTX_W-1:0] mdl_fsb_cny_ann_ctx,
     input logic [      7:0] mdl_fsb_cny_ann_mask,
@@ -48,7 +47,6 @@ module ofg_fsb_chk #(
     input logic             mdl_fsb_cny_land_valid,
     input logic [CTX_W-1:0] mdl_fsb_cny_land_ctx,
     input logic [      7:0] mdl_fsb_cny_land_mask,
-    input logic [    127:0] mdl_fsb_cny_land_value,
 
     // landing port 1
     input logic             fsb_ist_ann_ready,
@@ -58,7 +56,6 @@ module ofg_fsb_chk #(
     input logic             ist_fsb_land_valid,
     input logic [CTX_W-1:0] ist_fsb_land_ctx,
     input logic [      5:0] ist_fsb_land_mask,
-    input logic [     95:0] ist_fsb_land_value,
 
     // end events and map results
     input logic             msg_fsb_end_valid,
@@ -84,7 +81,7 @@ module ofg_fsb_chk #(
     input logic [            1:0] fsb_cmp_push_valid,
     input logic [    2*CTX_W-1:0] fsb_cmp_push_ctx,
     input logic [            1:0] fsb_cmp_push_bank,
-    input logic [          255:0] fsb_cmp_push_value,
+    input logic                   fsb_cmp_push_cny,
     input logic [16*GROUPS*7-1:0] fsb_cmp_push_start,
     input logic [16*GROUPS*8-1:0] fsb_cmp_push_len,
     input logic                   cmp_fsb_ready,
@@ -533,12 +530,9 @@ module ofg_fsb_chk #(
       (!ist_fsb_land_valid || (ist_fsb_land_ctx == ist_ctx_d[1] &&
                                ist_fsb_land_mask == ist_mask_d[1])));
 
-  a_push_values :
+  a_push_canary :
   assert property (@(posedge clk) disable iff (off)
-      (!main_land_due ||
-       fsb_cmp_push_value[127:0] == (main_land_cny ? mdl_fsb_cny_land_value : msg_fsb_land_value)) &&
-      (!ist_land_due || fsb_cmp_push_value[223:128] == ist_fsb_land_value) &&
-      fsb_cmp_push_value[255:224] == '0);
+      !main_land_due || fsb_cmp_push_cny == main_land_cny);
 
   a_push_runs :
   assert property (@(posedge clk) disable iff (off) runs_ok);

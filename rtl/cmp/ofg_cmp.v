@@ -10,9 +10,12 @@ module ofg_cmp (
     fsb_cmp_push_valid,
     fsb_cmp_push_ctx,
     fsb_cmp_push_bank,
-    fsb_cmp_push_value,
+    fsb_cmp_push_cny,
     fsb_cmp_push_start,
     fsb_cmp_push_len,
+    msg_cmp_land_value,
+    ist_cmp_land_value,
+    mdl_cmp_cny_land_value,
     cmp_fsb_ready,
     fsb_ctx_alloc_valid,
     fsb_ctx_alloc_ctx,
@@ -45,6 +48,7 @@ module ofg_cmp (
   parameter integer QUEUE_DEPTH = 16;
 
   localparam integer PORTS = OFG_LAND_PORTS;
+  localparam integer IST_FEATS = OFG_IST_LAND;
   localparam integer RECS = LANES * SLOTS;
   localparam integer REC_W = $clog2(RECS);
   localparam integer LEN_W = REC_W + 1;
@@ -66,10 +70,15 @@ module ofg_cmp (
   input wire [PORTS-1:0] fsb_cmp_push_valid;
   input wire [PORTS*CTX_W-1:0] fsb_cmp_push_ctx;
   input wire [PORTS-1:0] fsb_cmp_push_bank;
-  input wire [BEAT_W-1:0] fsb_cmp_push_value;
+  input wire fsb_cmp_push_cny;
   input wire [PORTS*FEATS*GROUPS*REC_W-1:0] fsb_cmp_push_start;
   input wire [PORTS*FEATS*GROUPS*LEN_W-1:0] fsb_cmp_push_len;
   output wire cmp_fsb_ready;
+
+  // landing values, from their sources
+  input wire [FEATS*OFG_FEAT_W-1:0] msg_cmp_land_value;
+  input wire [IST_FEATS*OFG_FEAT_W-1:0] ist_cmp_land_value;
+  input wire [FEATS*OFG_FEAT_W-1:0] mdl_cmp_cny_land_value;
 
   // context allocation
   input wire fsb_ctx_alloc_valid;
@@ -195,15 +204,24 @@ module ofg_cmp (
   // Landing stage
   // ==========================================================================
   // The context, bank and values of a beat are registered once for every
-  // group. Each group registers its own runs.
-  reg [PORTS*CTX_W-1:0] stage_ctx_q;
-  reg [      PORTS-1:0] stage_bank_q;
-  reg [     BEAT_W-1:0] stage_value_q;
+  // group. Each group registers its own runs. The values come from the
+  // landing sources in the landing cycle, and fsb_cmp_push_cny selects the
+  // canary vector for port 0.
+  reg  [     PORTS*CTX_W-1:0] stage_ctx_q;
+  reg  [           PORTS-1:0] stage_bank_q;
+  reg  [          BEAT_W-1:0] stage_value_q;
+  wire [FEATS*OFG_FEAT_W-1:0] main_value;
+  wire [          BEAT_W-1:0] beat_value;
+
+  assign main_value = fsb_cmp_push_cny ? mdl_cmp_cny_land_value : msg_cmp_land_value;
+  assign beat_value = {
+    {(FEATS - IST_FEATS) * OFG_FEAT_W{1'b0}}, ist_cmp_land_value, main_value
+  };
 
   always @(posedge clk) begin
     stage_ctx_q   <= fsb_cmp_push_ctx;
     stage_bank_q  <= fsb_cmp_push_bank;
-    stage_value_q <= fsb_cmp_push_value;
+    stage_value_q <= beat_value;
   end
 
   // ==========================================================================

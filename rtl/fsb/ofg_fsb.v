@@ -27,7 +27,6 @@ module ofg_fsb (
     msg_fsb_land_valid,
     msg_fsb_land_ctx,
     msg_fsb_land_mask,
-    msg_fsb_land_value,
     msg_fsb_end_valid,
     msg_fsb_end_ctx,
     msg_fsb_end_count,
@@ -44,7 +43,6 @@ module ofg_fsb (
     ist_fsb_land_valid,
     ist_fsb_land_ctx,
     ist_fsb_land_mask,
-    ist_fsb_land_value,
     ist_fsb_map_valid,
     ist_fsb_map_ctx,
     ist_fsb_map_slot,
@@ -68,7 +66,6 @@ module ofg_fsb (
     mdl_fsb_cny_land_valid,
     mdl_fsb_cny_land_ctx,
     mdl_fsb_cny_land_mask,
-    mdl_fsb_cny_land_value,
     mdl_fsb_cny_end_valid,
     mdl_fsb_cny_end_ctx,
     mdl_fsb_cny_end_count,
@@ -79,7 +76,7 @@ module ofg_fsb (
     fsb_cmp_push_valid,
     fsb_cmp_push_ctx,
     fsb_cmp_push_bank,
-    fsb_cmp_push_value,
+    fsb_cmp_push_cny,
     fsb_cmp_push_start,
     fsb_cmp_push_len,
     cmp_fsb_ready,
@@ -183,7 +180,6 @@ module ofg_fsb (
   input wire msg_fsb_land_valid;
   input wire [CTX_W-1:0] msg_fsb_land_ctx;
   input wire [SLOTS-1:0] msg_fsb_land_mask;
-  input wire [SLOTS*OFG_FEAT_W-1:0] msg_fsb_land_value;
 
   // message end and frame end
   input wire msg_fsb_end_valid;
@@ -204,7 +200,6 @@ module ofg_fsb (
   input wire ist_fsb_land_valid;
   input wire [CTX_W-1:0] ist_fsb_land_ctx;
   input wire [IST_SLOTS-1:0] ist_fsb_land_mask;
-  input wire [IST_SLOTS*OFG_FEAT_W-1:0] ist_fsb_land_value;
   input wire ist_fsb_map_valid;
   input wire [CTX_W-1:0] ist_fsb_map_ctx;
   input wire [OFG_SLOT_W-1:0] ist_fsb_map_slot;
@@ -230,7 +225,6 @@ module ofg_fsb (
   input wire mdl_fsb_cny_land_valid;
   input wire [CTX_W-1:0] mdl_fsb_cny_land_ctx;
   input wire [SLOTS-1:0] mdl_fsb_cny_land_mask;
-  input wire [SLOTS*OFG_FEAT_W-1:0] mdl_fsb_cny_land_value;
   input wire mdl_fsb_cny_end_valid;
   input wire [CTX_W-1:0] mdl_fsb_cny_end_ctx;
   input wire [CNY_COUNT_W-1:0] mdl_fsb_cny_end_count;
@@ -243,7 +237,7 @@ module ofg_fsb (
   output wire [PORTS-1:0] fsb_cmp_push_valid;
   output wire [PORTS*CTX_W-1:0] fsb_cmp_push_ctx;
   output wire [PORTS-1:0] fsb_cmp_push_bank;
-  output wire [PORTS*SLOTS*OFG_FEAT_W-1:0] fsb_cmp_push_value;
+  output wire fsb_cmp_push_cny;
   output wire [PUSH_RUNS*START_W-1:0] fsb_cmp_push_start;
   output wire [PUSH_RUNS*LEN_W-1:0] fsb_cmp_push_len;
   input wire cmp_fsb_ready;
@@ -547,17 +541,14 @@ module ofg_fsb (
   // ==========================================================================
   // Pushes to the group queues
   // ==========================================================================
-  // Values pass straight from the landing source, so an entry reaches an
-  // empty queue in the landing cycle.
-  wire [SLOTS*OFG_FEAT_W-1:0] main_value = main_cny_s2 ? mdl_fsb_cny_land_value : msg_fsb_land_value;
+  // The landing values go from their sources straight to cmp, which selects
+  // the source of port 0 by fsb_cmp_push_cny.
   wire [READS-1:0] read_mask_s2 = {ist_mask_s2, main_mask_s2};
 
   assign fsb_cmp_push_valid = {ist_valid_s2, main_valid_s2};
-  assign fsb_cmp_push_ctx = {ist_ctx_s2, main_ctx_s2};
-  assign fsb_cmp_push_bank = {ist_bank_s2, main_bank_s2};
-  assign fsb_cmp_push_value = {
-    {(SLOTS - IST_SLOTS) * OFG_FEAT_W{1'b0}}, ist_fsb_land_value, main_value
-  };
+  assign fsb_cmp_push_ctx   = {ist_ctx_s2, main_ctx_s2};
+  assign fsb_cmp_push_bank  = {ist_bank_s2, main_bank_s2};
+  assign fsb_cmp_push_cny   = main_cny_s2;
 
   genvar slot;
   genvar group;

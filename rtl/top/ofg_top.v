@@ -216,7 +216,7 @@ module ofg_top (
   wire [            OFG_LAND_PORTS-1:0] fsb_cmp_push_valid;
   wire [  OFG_LAND_PORTS*OFG_CTX_W-1:0] fsb_cmp_push_ctx;
   wire [            OFG_LAND_PORTS-1:0] fsb_cmp_push_bank;
-  wire [     LAND_SLOTS*OFG_FEAT_W-1:0] fsb_cmp_push_value;
+  wire                                  fsb_cmp_push_cny;
   wire [   PUSH_RUNS*OFG_REC_IDX_W-1:0] fsb_cmp_push_start;
   wire [   PUSH_RUNS*OFG_RUN_LEN_W-1:0] fsb_cmp_push_len;
   wire                                  cmp_fsb_ready;
@@ -561,7 +561,6 @@ module ofg_top (
       .msg_fsb_land_valid     (msg_fsb_land_valid),
       .msg_fsb_land_ctx       (msg_fsb_land_ctx),
       .msg_fsb_land_mask      (msg_fsb_land_mask),
-      .msg_fsb_land_value     (msg_fsb_land_value),
       .msg_fsb_end_valid      (msg_fsb_end_valid),
       .msg_fsb_end_ctx        (msg_fsb_end_ctx),
       .msg_fsb_end_count      (msg_fsb_end_count),
@@ -578,7 +577,6 @@ module ofg_top (
       .ist_fsb_land_valid     (ist_fsb_land_valid),
       .ist_fsb_land_ctx       (ist_fsb_land_ctx),
       .ist_fsb_land_mask      (ist_fsb_land_mask),
-      .ist_fsb_land_value     (ist_fsb_land_value),
       .ist_fsb_map_valid      (ist_fsb_map_valid),
       .ist_fsb_map_ctx        (ist_fsb_map_ctx),
       .ist_fsb_map_slot       (ist_fsb_map_slot),
@@ -602,7 +600,6 @@ module ofg_top (
       .mdl_fsb_cny_land_valid (mdl_fsb_cny_land_valid),
       .mdl_fsb_cny_land_ctx   (mdl_fsb_cny_land_ctx),
       .mdl_fsb_cny_land_mask  (mdl_fsb_cny_land_mask),
-      .mdl_fsb_cny_land_value (mdl_fsb_cny_land_value),
       .mdl_fsb_cny_end_valid  (mdl_fsb_cny_end_valid),
       .mdl_fsb_cny_end_ctx    (mdl_fsb_cny_end_ctx),
       .mdl_fsb_cny_end_count  (mdl_fsb_cny_end_count),
@@ -613,7 +610,7 @@ module ofg_top (
       .fsb_cmp_push_valid     (fsb_cmp_push_valid),
       .fsb_cmp_push_ctx       (fsb_cmp_push_ctx),
       .fsb_cmp_push_bank      (fsb_cmp_push_bank),
-      .fsb_cmp_push_value     (fsb_cmp_push_value),
+      .fsb_cmp_push_cny       (fsb_cmp_push_cny),
       .fsb_cmp_push_start     (fsb_cmp_push_start),
       .fsb_cmp_push_len       (fsb_cmp_push_len),
       .cmp_fsb_ready          (cmp_fsb_ready),
@@ -670,32 +667,35 @@ module ofg_top (
   // Comparator lanes
   // ==========================================================================
   ofg_cmp u_cmp (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .mdl_cfg_shape      (mdl_cfg_shape),
-      .fsb_cmp_push_valid (fsb_cmp_push_valid),
-      .fsb_cmp_push_ctx   (fsb_cmp_push_ctx),
-      .fsb_cmp_push_bank  (fsb_cmp_push_bank),
-      .fsb_cmp_push_value (fsb_cmp_push_value),
-      .fsb_cmp_push_start (fsb_cmp_push_start),
-      .fsb_cmp_push_len   (fsb_cmp_push_len),
-      .cmp_fsb_ready      (cmp_fsb_ready),
-      .fsb_ctx_alloc_valid(fsb_ctx_alloc_valid),
-      .fsb_ctx_alloc_ctx  (fsb_ctx_alloc_ctx),
-      .fsb_ctx_alloc_bank (fsb_ctx_alloc_bank),
-      .fsb_ctx_alloc_live (fsb_ctx_alloc_live),
-      .cmp_fsb_busy       (cmp_fsb_busy),
-      .cmp_acc_slot_valid (cmp_acc_slot_valid),
-      .cmp_acc_slot_ctx   (cmp_acc_slot_ctx),
-      .cmp_acc_exit_valid (cmp_acc_exit_valid),
-      .cmp_acc_exit_slot  (cmp_acc_exit_slot),
-      .cmp_acc_exit_leaf  (cmp_acc_exit_leaf),
-      .mdl_pw_valid       (mdl_pw_valid),
-      .mdl_pw_table       (mdl_pw_table),
-      .mdl_pw_bank        (mdl_pw_bank),
-      .mdl_pw_addr        (mdl_pw_addr),
-      .mdl_pw_data        (mdl_pw_data),
-      .cmp_pw_ready       (cmp_pw_ready)
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .mdl_cfg_shape          (mdl_cfg_shape),
+      .fsb_cmp_push_valid     (fsb_cmp_push_valid),
+      .fsb_cmp_push_ctx       (fsb_cmp_push_ctx),
+      .fsb_cmp_push_bank      (fsb_cmp_push_bank),
+      .fsb_cmp_push_cny       (fsb_cmp_push_cny),
+      .fsb_cmp_push_start     (fsb_cmp_push_start),
+      .fsb_cmp_push_len       (fsb_cmp_push_len),
+      .msg_cmp_land_value     (msg_fsb_land_value),
+      .ist_cmp_land_value     (ist_fsb_land_value),
+      .mdl_cmp_cny_land_value (mdl_fsb_cny_land_value),
+      .cmp_fsb_ready          (cmp_fsb_ready),
+      .fsb_ctx_alloc_valid    (fsb_ctx_alloc_valid),
+      .fsb_ctx_alloc_ctx      (fsb_ctx_alloc_ctx),
+      .fsb_ctx_alloc_bank     (fsb_ctx_alloc_bank),
+      .fsb_ctx_alloc_live     (fsb_ctx_alloc_live),
+      .cmp_fsb_busy           (cmp_fsb_busy),
+      .cmp_acc_slot_valid     (cmp_acc_slot_valid),
+      .cmp_acc_slot_ctx       (cmp_acc_slot_ctx),
+      .cmp_acc_exit_valid     (cmp_acc_exit_valid),
+      .cmp_acc_exit_slot      (cmp_acc_exit_slot),
+      .cmp_acc_exit_leaf      (cmp_acc_exit_leaf),
+      .mdl_pw_valid           (mdl_pw_valid),
+      .mdl_pw_table           (mdl_pw_table),
+      .mdl_pw_bank            (mdl_pw_bank),
+      .mdl_pw_addr            (mdl_pw_addr),
+      .mdl_pw_data            (mdl_pw_data),
+      .cmp_pw_ready           (cmp_pw_ready)
   );
 
   // ==========================================================================

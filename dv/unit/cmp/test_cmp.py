@@ -94,6 +94,9 @@ class Bench:
         # the loader holds a node beat while fsb is not ready, so cmp can see
         # it in several cycles; the hold draws come from their own generator
         self.pw_rng = random.Random(seed + 1)
+        # the canary choice of port 0 and the values of the source it does
+        # not take come from a third generator, so the messages stay the same
+        self.source_rng = random.Random(seed + 2)
         self.pw_shown = 0
         self.pw_stay = 1
         self.waiting = deque()
@@ -119,8 +122,9 @@ class Bench:
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 2560, unit="ps").start())
         for name in ["rst_n", "mdl_cfg_shape", "fsb_cmp_push_valid", "fsb_cmp_push_ctx",
-                     "fsb_cmp_push_bank", "fsb_cmp_push_value", "fsb_cmp_push_start",
-                     "fsb_cmp_push_len", "fsb_ctx_alloc_valid", "fsb_ctx_alloc_ctx",
+                     "fsb_cmp_push_bank", "fsb_cmp_push_cny", "fsb_cmp_push_start",
+                     "fsb_cmp_push_len", "msg_cmp_land_value", "ist_cmp_land_value",
+                     "mdl_cmp_cny_land_value", "fsb_ctx_alloc_valid", "fsb_ctx_alloc_ctx",
                      "fsb_ctx_alloc_bank", "fsb_ctx_alloc_live", "mdl_pw_valid",
                      "mdl_pw_table", "mdl_pw_bank", "mdl_pw_addr", "mdl_pw_data"]:
             self.drive(name, 0)
@@ -230,6 +234,9 @@ class Bench:
             self.scheduled[port][when] = (msg, beat)
             self.last_scheduled[port] = when
 
+    def source_noise(self, slots):
+        return self.source_rng.getrandbits(FEAT_W * slots)
+
     def push_fields(self):
         valid = ctxs = banks = values = starts = lens = 0
         for port in range(PORTS):
@@ -266,6 +273,25 @@ class Bench:
                 self.busy_expect.setdefault(self.cycle + 1, set()).add(msg.ctx)
         return valid, ctxs, banks, values, starts, lens
 
+    def land_sources(self, valid, values):
+        """Splits a beat into the three landing sources. Port 0 lands from msg or
+        from the canary vector, and the source not taken carries noise, as do
+        the sources of a port without a push."""
+        width = FEAT_W * MSG_LAND
+        main = values & ((1 << width) - 1)
+        derived = (values >> width) & ((1 << (FEAT_W * IST_LAND)) - 1)
+        msg = self.source_noise(MSG_LAND)
+        canary = self.source_noise(MSG_LAND)
+        use_canary = self.source_rng.random() < 0.25
+        if valid & 1:
+            if use_canary:
+                canary = main
+            else:
+                msg = main
+        if not valid & 2:
+            derived = self.source_noise(IST_LAND)
+        return int(use_canary and bool(valid & 1)), msg, derived, canary
+
     def note_landing(self, msg, feat):
         for key, feats in msg.remaining.items():
             if feat in feats:
@@ -297,11 +323,15 @@ class Bench:
             self.drive("fsb_ctx_alloc_valid", 0)
 
         valid, ctxs, banks, values, starts, lens = self.push_fields()
+        use_canary, msg_value, ist_value, canary_value = self.land_sources(valid, values)
         self.drive("fsb_cmp_push_valid", valid)
+        self.drive("fsb_cmp_push_cny", use_canary)
+        self.drive("msg_cmp_land_value", msg_value)
+        self.drive("ist_cmp_land_value", ist_value)
+        self.drive("mdl_cmp_cny_land_value", canary_value)
         if valid:
             self.drive("fsb_cmp_push_ctx", ctxs)
             self.drive("fsb_cmp_push_bank", banks)
-            self.drive("fsb_cmp_push_value", values)
             self.drive("fsb_cmp_push_start", starts)
             self.drive("fsb_cmp_push_len", lens)
 
