@@ -503,9 +503,11 @@ of every landing, which the announce does not carry, and at 16 types of 32
 entries it would be no smaller than 64 features. The reads are issued from
 registers, so no handshake reaches a macro enable or address, and the data
 leave the macros in the landing cycle. There fsb pushes one beat per port to
-cmp with the context, the bank, the values straight from the landing source
-and, for every slot and group, the run start and length. A slot that does not
-land gets length 0.
+cmp with the context, the bank and, for every slot and group, the run start
+and length. A slot that does not land gets length 0. The values do not pass
+through fsb. msg, ist and mdl wire them to cmp as well, and the push of port 0
+carries ``fsb_cmp_push_cny``, the registered canary take, which selects the
+canary vector in front of the landing register of cmp.
 
 The eight contexts are allocated in ring order. Each keeps its bank, flags,
 announced and landed counts, end event, map result, decision, score and
@@ -563,8 +565,9 @@ is written into the idle bank in one cycle, so ``cmp_pw_ready`` is high
 whenever the unit is out of reset.
 
 A beat pushed by fsb enters the queue of every group in which one of its
-features has a run. The beat is registered in its landing cycle, and in the
-next cycle each group turns the runs of the beat into a mask of the records
+features has a run. The beat is registered in its landing cycle together
+with the values, which come straight from their sources (section 2.4), and in
+the next cycle each group turns the runs of the beat into a mask of the records
 they cover, selects each covered record's value and compares it with the
 record's threshold. A queue entry therefore holds the context, the bank and
 two bits per record, pending and right. The unit thus has 4,096 comparators,
@@ -1079,7 +1082,13 @@ valid/ready unless the table says there is no back-pressure.
        later on ``fsb_mdl_cny_ann_taken`` (section 2.8)
    * - fsb, cmp
      - Group queue pushes, one beat per landing port
-     - ``cmp_fsb_ready`` high in cycle t admits pushes in cycles t+1 to t+3
+     - ``cmp_fsb_ready`` high in cycle t admits pushes in cycles t+1 to t+3.
+       ``fsb_cmp_push_cny`` with the port 0 push selects the canary values
+   * - msg, ist and mdl, cmp
+     - Landing values (``msg_cmp_land_value``, ``ist_cmp_land_value``,
+       ``mdl_cmp_cny_land_value``)
+     - Valid in the landing cycle of their source, which is the push cycle,
+       no handshake
    * - cmp, acc
      - Exits, two context slots
      - No back-pressure

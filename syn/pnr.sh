@@ -29,10 +29,10 @@ declare -A reduced=(
 # ----------------------------------------------------------------------------
 # Per-unit floorplan, clock tree and repair
 # ----------------------------------------------------------------------------
-# ofg_fsb has 5,431 pins and 56 register files whose pins face 4 um channels
+# ofg_fsb had 5,431 pins and 56 register files whose pins face 4 um channels
 # at 40%, and global routing did not converge. At 22% the 56 macros with their
-# halos take 47,400 um2 of an 82,800 um2 core, and the pins fill 45% of the
-# edge slots instead of 60%.
+# halos take 47,400 um2 of an 82,800 um2 core, and those pins filled 45% of the
+# edge slots instead of 60%. The unit now has 4,865 pins.
 #
 # ofg_ist has 156 register files of 43,800 um2 beside 7,700 um2 of cells. At
 # 40% the macro placer spent 36 minutes, raised its utilization to 80% and left
@@ -90,9 +90,10 @@ declare -A io_constraints=(
   [ofg_fsb]="$root/syn/pnr/ofg_fsb_io.tcl"
 )
 
-# ofg_fsb wires 96 input bits straight to output ports, which ends each hold
-# repair call early (see the script), so the repair is called again after
-# clock-tree synthesis
+# ofg_fsb wired 96 input bits straight to output ports, which ended each hold
+# repair call early (see the script). The unit has no such wire now, and the
+# repeated calls are kept until a layout shows one call is enough. They stop
+# at the first call that adds no cell.
 #
 # ofg_msg wires mdl_msg_bank and mdl_msg_epoch, 17 bits, straight to its
 # msg_fsb_alloc_* outputs, which ends its hold repair calls in the same way.
