@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # ============================================================================
 # ci.py
-# Runs every CI target side by side, prints one tally
+# Runs every CI target in parallel with one tally
 # ============================================================================
 
 import argparse

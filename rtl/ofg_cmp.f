@@ -1,3 +1,8 @@
+// ============================================================================
+// ofg_cmp.f
+// Sources of the cmp unit
+// ============================================================================
+
 rtl/common/ofg_ram_flop.v
 rtl/cmp/ofg_cmp_oldest.v
 rtl/cmp/ofg_cmp_heap.v

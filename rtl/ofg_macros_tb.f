@@ -1,3 +1,8 @@
+// ============================================================================
+// ofg_macros_tb.f
+// Memory macro tiling and simulation models
+// ============================================================================
+
 rtl/common/ofg_ram_sp_macro.v
 rtl/common/ofg_ram_1r1w_macro.v
 rtl/common/macros/fakeram7_64x256.v

@@ -1,3 +1,8 @@
+// ============================================================================
+// ofg_mdl.f
+// Sources of the mdl unit
+// ============================================================================
+
 rtl/mdl/ofg_mdl_reader.v
 rtl/mdl/ofg_mdl_check.v
 rtl/mdl/ofg_mdl_loader.v

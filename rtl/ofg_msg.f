@@ -1,3 +1,8 @@
+// ============================================================================
+// ofg_msg.f
+// Sources of the msg unit
+// ============================================================================
+
 rtl/msg/ofg_msg_tables.v
 rtl/msg/ofg_msg_field.v
 rtl/msg/ofg_msg_frame.v

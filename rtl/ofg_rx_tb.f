@@ -1,3 +1,8 @@
+// ============================================================================
+// ofg_rx_tb.f
+// rx unit sources with its checker
+// ============================================================================
+
 -f rtl/ofg_common.f
 -f rtl/ofg_macros_tb.f
 -f rtl/ofg_rx.f

@@ -1,3 +1,8 @@
+// ============================================================================
+// ofg_top.f
+// Shipped sources of ofg_top
+// ============================================================================
+
 -f rtl/ofg_common.f
 -f rtl/ofg_rx.f
 -f rtl/ofg_msg.f

@@ -1,3 +1,8 @@
+// ============================================================================
+// ofg_top_tb.f
+// ofg_top sources with every bound checker
+// ============================================================================
+
 -f rtl/ofg_top.f
 -f rtl/ofg_macros_tb.f
 rtl/checkers/ofg_rx_chk.sv

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # ============================================================================
 # port_budgets.py
-# Unit port budgets from the netlists and the top wiring
+# Unit port budgets from netlists and top wiring
 # ============================================================================
 """Writes syn/pnr/port_budgets.tcl, the time each unit port's driver may use.
 

@@ -1,3 +1,8 @@
+# ============================================================================
+# acc_csa.sby
+# Carry-save tree against a plain sum
+# ============================================================================
+
 [options]
 mode prove
 depth 1

@@ -1,3 +1,8 @@
+# ============================================================================
+# acc_csa_full.sby
+# Full carry-save tree, level by level
+# ============================================================================
+
 [options]
 mode prove
 depth 1

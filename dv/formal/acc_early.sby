@@ -1,3 +1,8 @@
+# ============================================================================
+# acc_early.sby
+# Accumulator at two trees of depth 2
+# ============================================================================
+
 [options]
 mode prove
 depth 1

@@ -1,3 +1,8 @@
+# ============================================================================
+# csr_cmd.sby
+# Command credit and dispatch properties
+# ============================================================================
+
 [options]
 mode prove
 depth 1

@@ -1,3 +1,8 @@
+# ============================================================================
+# csr_cycle.sby
+# Cycle count and its paired reads
+# ============================================================================
+
 [options]
 mode prove
 depth 1

@@ -1,3 +1,8 @@
+# ============================================================================
+# csr_fifo.sby
+# Command queue FIFO
+# ============================================================================
+
 [options]
 mode prove
 

@@ -1,3 +1,8 @@
+# ============================================================================
+# csr_order.sby
+# Command queue marks, offer and order
+# ============================================================================
+
 [options]
 mode prove
 depth 1

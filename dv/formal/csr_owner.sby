@@ -1,3 +1,8 @@
+# ============================================================================
+# csr_owner.sby
+# Command slot owner and busy slots
+# ============================================================================
+
 [options]
 mode prove
 depth 1

@@ -1,3 +1,8 @@
+# ============================================================================
+# csr_slot.sby
+# No two queued commands share a slot
+# ============================================================================
+
 [options]
 mode prove
 depth 1

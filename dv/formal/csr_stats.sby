@@ -1,3 +1,8 @@
+# ============================================================================
+# csr_stats.sby
+# Statistics counters against a reference
+# ============================================================================
+
 [options]
 mode prove
 depth 2

@@ -1,3 +1,8 @@
+# ============================================================================
+# csr_urgent.sby
+# Urgency properties of the command queue
+# ============================================================================
+
 [options]
 mode prove
 depth 1

@@ -1,3 +1,8 @@
+# ============================================================================
+# fsb_ctx.sby
+# Feature context ring
+# ============================================================================
+
 [options]
 mode prove
 

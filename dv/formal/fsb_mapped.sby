@@ -1,3 +1,8 @@
+# ============================================================================
+# fsb_mapped.sby
+# Mapped flag at allocation against mutant M37
+# ============================================================================
+
 [options]
 mode prove
 

@@ -1,3 +1,8 @@
+# ============================================================================
+# log_fifo.sby
+# Log record FIFO
+# ============================================================================
+
 [options]
 mode prove
 

@@ -1,3 +1,8 @@
+# ============================================================================
+# mdl_epoch.sby
+# Bank ownership and epochs in mdl
+# ============================================================================
+
 [options]
 mode prove
 

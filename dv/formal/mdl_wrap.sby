@@ -1,3 +1,8 @@
+# ============================================================================
+# mdl_wrap.sby
+# Bank epochs across the 16-bit wrap
+# ============================================================================
+
 [options]
 mode prove
 depth 1

@@ -1,6 +1,6 @@
 // ============================================================================
 // ofg_acc_csa_fv.sv
-// Formal harness of the carry-save tree against a plain sum
+// Carry-save tree proved against a plain sum
 // ============================================================================
 
 module ofg_acc_csa_fv #(

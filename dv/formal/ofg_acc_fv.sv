@@ -1,6 +1,6 @@
 // ============================================================================
 // ofg_acc_fv.sv
-// Formal harness of acc at two trees of depth 2
+// Formal harness of acc, two trees of depth 2
 // ============================================================================
 
 module ofg_acc_fv (

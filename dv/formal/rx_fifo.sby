@@ -1,3 +1,8 @@
+# ============================================================================
+# rx_fifo.sby
+# Receive payload FIFO
+# ============================================================================
+
 [options]
 mode prove
 

@@ -1,3 +1,8 @@
+# ============================================================================
+# trg_bucket.sby
+# One regulator bucket
+# ============================================================================
+
 [options]
 mode prove
 depth 3

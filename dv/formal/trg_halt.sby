@@ -1,3 +1,8 @@
+# ============================================================================
+# trg_halt.sby
+# Trigger kill switch
+# ============================================================================
+
 [options]
 mode prove
 depth 1

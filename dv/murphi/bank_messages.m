@@ -1,5 +1,6 @@
 -- ============================================================================
--- bank_messages.m    Profile bank protocol, message level
+-- bank_messages.m
+-- Profile bank protocol, message level
 -- ============================================================================
 
 const

@@ -1,5 +1,6 @@
 -- ============================================================================
--- bank_pipeline.m    Profile bank protocol, cycle level
+-- bank_pipeline.m
+-- Profile bank protocol, cycle level
 -- ============================================================================
 
 const

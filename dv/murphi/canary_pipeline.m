@@ -1,5 +1,6 @@
 -- ============================================================================
--- canary_pipeline.m    Canary injection against frame starts, cycle level
+-- canary_pipeline.m
+-- Canary injection against frame starts, cycle level
 -- ============================================================================
 
 const

@@ -1,5 +1,6 @@
 -- ============================================================================
--- canary_queue.m    Model command queue and canary stop, message level
+-- canary_queue.m
+-- Model command queue and canary stop, message level
 -- ============================================================================
 
 const

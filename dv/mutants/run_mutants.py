@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # ============================================================================
 # run_mutants.py
-# Applies each mutant to a copy and runs its test
+# Applies each mutant to a copy, runs its test
 # ============================================================================
 
 import argparse

@@ -1,6 +1,6 @@
 # ============================================================================
 # test_cover_host.py
-# Host ports held: log FIFO full, sixteen image reads in flight
+# Host ports held, log FIFO full, image reads pending
 # ============================================================================
 
 import cocotb

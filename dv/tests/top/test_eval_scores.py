@@ -1,6 +1,6 @@
 # ============================================================================
 # test_eval_scores.py
-# Bit-exact scores for every shape, against the model and onnxruntime
+# Bit-exact scores per shape against model and onnxruntime
 # ============================================================================
 
 import cocotb

@@ -1,6 +1,6 @@
 # ============================================================================
 # test_ist_edits.py
-# Map edits racing messages on the same key and slot
+# Map edits racing messages on one key and slot
 # ============================================================================
 
 import copy

@@ -1,6 +1,6 @@
 # ============================================================================
 # test_ist_state.py
-# Slot state across datagrams, derived features, unmapped and full buckets
+# Slot state, derived features, unmapped keys, full buckets
 # ============================================================================
 
 import random

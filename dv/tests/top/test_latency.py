@@ -1,6 +1,6 @@
 # ============================================================================
 # test_latency.py
-# Trigger latency per shape and for the worst legal landing cases
+# Trigger latency per shape and worst legal landings
 # ============================================================================
 
 import random

@@ -1,6 +1,6 @@
 # ============================================================================
 # test_mdl_load.py
-# Loads under traffic, refusals, image errors and AXI error responses
+# Loads under traffic, refusals, image and AXI errors
 # ============================================================================
 
 import struct

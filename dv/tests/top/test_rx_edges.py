@@ -1,6 +1,6 @@
 # ============================================================================
 # test_rx_edges.py
-# Empty, short, long and cut frames at the receive edges
+# Empty, short, long and cut frames at receive
 # ============================================================================
 
 import cocotb

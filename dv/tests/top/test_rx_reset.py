@@ -1,6 +1,6 @@
 # ============================================================================
 # test_rx_reset.py
-# Reset inside a frame and frame starts around the release
+# Reset inside a frame and starts around release
 # ============================================================================
 
 import cocotb

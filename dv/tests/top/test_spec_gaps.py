@@ -1,6 +1,6 @@
 # ============================================================================
 # test_spec_gaps.py
-# Port fields and host requests that meet in one cycle
+# Port fields and host requests meeting in one cycle
 # ============================================================================
 
 import cocotb

@@ -1,6 +1,6 @@
 # ============================================================================
 # test_throughput.py
-# Line rate of short messages in 1,500-byte datagrams, largest profiles
+# Line rate of short messages, largest profiles
 # ============================================================================
 
 import cocotb

@@ -1,6 +1,6 @@
 # ============================================================================
 # test_acc.py
-# Unit tests of ofg_acc: exits in, decisions and scores out
+# Unit tests of ofg_acc exits, decisions and scores
 # ============================================================================
 
 import random

@@ -1,6 +1,6 @@
 # ============================================================================
 # tree_model.py
-# Ensembles, packed node lists and exit schedule for the cmp testbench
+# Ensembles, node lists and exit schedule for cmp
 # ============================================================================
 
 import heapq
