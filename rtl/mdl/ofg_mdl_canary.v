@@ -381,7 +381,8 @@ module ofg_mdl_canary (
         end
       endcase
 
-      // vector end; an abandoned vector keeps its slot and runs again
+      // Vector end
+      // An abandoned vector keeps its slot and runs again.
       if (end_fire && !end_abort) begin
         cursor_q                <= cursor_q + 16'd1;
         slot_full_q[run_slot_q] <= 1'b0;

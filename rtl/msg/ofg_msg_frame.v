@@ -185,7 +185,7 @@ module ofg_msg_frame (
   wire [REL_W-1:0] length = {1'b0, length_q};
   wire in_datagram = (phase_q != PH_IDLE) && (phase_q != PH_TAIL);
 
-  // x lies in the current word; callers never pass x below the word
+  // x lies in the current word. Callers never pass x below the word.
   function automatic in_word;
     input [REL_W-1:0] x;
     input [REL_W-4:0] word;
