@@ -362,8 +362,7 @@ class Session:
             return
         self.durations.record(f"{name}::<build>", time.monotonic() - start)
 
-        # every test runs in its own simulator, so the longest module no longer
-        # sets the suite's wall-clock time
+        # one job per test
         for module in modules:
             cases = test_names(test_dir / f"{module}.py") or [None]
             for case in cases:

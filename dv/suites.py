@@ -8,8 +8,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 
 # Each cocotb suite is built once with Verilator, and each of its tests runs in
-# its own simulator. filelists are rtl/*.f files; sources are added after them
-# (checkers, testbench wrappers).
+# its own simulator. The filelists are rtl/*.f files, and the sources (checkers,
+# testbench wrappers) are added after them.
 COCOTB_SUITES = [
     dict(
         name="cmp",

@@ -186,7 +186,7 @@ ruleset start : boolean; stop : boolean; alloc_ready : boolean; ann_ready : bool
       pop_context();
     end;
 
-    -- Read beats, in order; a stopped canary drops its own
+    -- Read beats in order, a stopped canary dropping its own
     if rbeat then
       left := left - 1;
       if left = 0 then
@@ -285,8 +285,8 @@ begin
   urgent := false;
 end;
 
--- The next reading command; a canary that meets a queued urgent command
--- ends at once.
+-- Next reading command. A canary that meets a queued urgent command ends
+-- at once.
 rule "next canary"
   stage = FINISHED
 ==>

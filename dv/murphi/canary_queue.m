@@ -63,8 +63,8 @@ type
     kept    : boolean;
   end;
 
-  -- Every switch is at the next message here; targets are covered by
-  -- the bank models.
+  -- Every switch here is at the next message. Targets are covered by the
+  -- bank models.
   switch_t : record
     armed  : boolean;
     bank   : bank_t;

@@ -21,7 +21,7 @@ HERE = Path(__file__).resolve().parent
 
 # Verilator passes left out of mutant builds. DFG numbers its temporaries across the
 # whole design, so one changed line renames them in every generated file and ccache
-# misses; reorder and expand take about 40 percent of the verilation time of the top.
+# misses. Reorder and expand take about 40 percent of the verilation time of the top.
 MUTANT_VERILATOR_ARGS = ["-fno-dfg", "-fno-reorder", "-fno-expand"]
 
 # Verilator compiles its precompiled header first, and ccache reuses the objects built

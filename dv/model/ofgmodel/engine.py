@@ -21,8 +21,8 @@ DEC_SELL = 2
 GLOBAL_REGULATOR = 64
 EPOCH_MASK = 0xFFFF
 
-# A decision taken this many body bytes ahead of the end of a cut frame has
-# certainly been taken before the abort; a later one may or may not have been.
+# A decision taken this many body bytes ahead of the end of a cut frame was
+# certainly taken before the abort. A later one may or may not have been.
 CUT_MARGIN = 32 * 8
 
 

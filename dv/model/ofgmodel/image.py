@@ -274,8 +274,8 @@ def parse_image(image, length=None, crc=None):
     depth = shape_depth(shape)
     per_group = shape_trees_per_group(shape)
 
-    # types, then templates; a template is checked against its count whether
-    # its type is valid or not
+    # Types, then templates. A template is checked against its count whether
+    # its type is valid or not.
     type_words = []
     codes = set()
     for index in range(TYPES):

@@ -182,8 +182,9 @@ def message_features(profile, entries, body, length, state, time):
             result.ready[entry.feature] = -1
             result.landed_by_msg += 1
 
-    # derived features land together once the key, and the price when any
-    # select needs it, are in; values from the state before this message
+    # Derived features land together once the key is in, and the price too
+    # when a select needs it. Their values come from the state before this
+    # message.
     derived = [entry for entry in entries if entry.kind == KIND_DERIVED]
     needs = [roles.get(ROLE_KEY)]
     if any(entry.arg in (3, 4) for entry in derived):

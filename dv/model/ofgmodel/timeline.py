@@ -280,8 +280,8 @@ class Timeline:
             landed[entry.feature] = cycle
         floor = max(cycle, first + 1) if constants else first
 
-        # fields in template order, never ahead of an earlier field; a field
-        # with land 0 takes no place in a beat but keeps its order
+        # Fields land in template order, never ahead of an earlier field. A
+        # field with land 0 takes no place in a beat but keeps its order.
         roles = {}
         previous = floor
         for entry in entries:

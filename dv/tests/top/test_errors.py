@@ -150,8 +150,9 @@ async def test_cut_after_decision(dut):
     rx = tb.model.rx
     seq = 0xA000
 
-    # long messages decided on their first bytes, frames cut inside the last one's
-    # tail, then inside its fields; more cut frames than there are contexts
+    # Long messages are decided on their first bytes, and frames are cut inside
+    # the last one's tail, then inside its fields. There are more cut frames than
+    # contexts.
     for index in range(12):
         bodies = tb.bodies(profile, [tb.rng.choice(KEYS) for _ in range(2)], length=400)
         frame = with_fcs(udp_frame(build_payload(seq, bodies, tb.model.feed), rx))
@@ -222,8 +223,9 @@ async def test_cut_at_every_byte(dut):
     rx = tb.model.rx
     seq = 0xC000
 
-    # the last message loses 1 to 40 bytes; the first four losses leave the FCS
-    # bytes in its body, so it completes; the good frame behind reads its state
+    # The last message loses 1 to 40 bytes. The first four losses leave the FCS
+    # bytes in its body, so it still completes. The good frame behind reads its
+    # state.
     for drop in range(1, 41):
         bodies = tb.bodies(profile, [keys[drop % 2], keys[drop % 2]])
         frame = with_fcs(udp_frame(build_payload(seq, bodies, tb.model.feed), rx))

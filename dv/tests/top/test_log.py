@@ -175,7 +175,7 @@ async def test_log_ring_full(dut):
     assert status & (1 << p.OFG_LOG_ST_FULL), f"LOG_STATUS {status:#x} not full"
     assert (await irq_status(tb)) >> p.OFG_IRQ_LOG_FULL & 1, "cause 5 not set"
 
-    # host frees the ring; the next record says records were lost
+    # host frees the ring, next record reports the loss
     await host.collect()
     first = len(tb.board.order)
     tb.send(mixed_datagram(tb, profile, seq, 4))

@@ -218,7 +218,7 @@ async def test_record_after_error_response(dut):
         if seen_latency != latency:
             wrong.append(f"setup: {name}, latency {latency} asked for")
 
-        # re-enable; the next record takes the failed slot with its gap bit
+        # The next record after re-enable takes the failed slot with its gap bit.
         await tb.write(p.OFG_REG_LOG_CTRL, 1)
         before = await read_counters(tb, LOG_COUNTERS)
         first = len(tb.board.order)

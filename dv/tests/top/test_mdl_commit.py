@@ -179,7 +179,7 @@ async def test_armed_commit_superseded(dut):
     await run_datagram(tb, first, 0x100)
     await tb.check_deferred()
 
-    # target far ahead; the feed then restarts at 1 and never reaches it
+    # The target is far ahead, and the feed restarts at 1 and never reaches it.
     await tb.commit(1, at_seq=88412730)
     await run_datagram(tb, first, 1, 12)
     assert epochs_of(tb, 1, 12) == [1] * 12

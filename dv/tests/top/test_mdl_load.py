@@ -232,7 +232,7 @@ async def test_load_axi_errors(dut):
     profile = await errors_setup(tb, 457)
     image, _placement = build_image(profile)
 
-    # read errors, alone and ahead of a CRC error; length is checked before any read
+    # Read errors alone and ahead of a CRC error. Length is checked before any read.
     for response, code in ((SLVERR, p.OFG_LD_SLVERR), (DECERR, p.OFG_LD_DECERR)):
         for crc in (None, image_crc(image) ^ 1):
             address = load_address(tb)

@@ -64,7 +64,7 @@ async def test_axil_first_cycle_after_reset(dut):
     monitor = HandshakeMonitor(dut)
     await ClockCycles(dut.clk, 6)
 
-    # a read waits from inside reset; a write and a read start in the first free cycle
+    # A read waits from inside reset. A write and a read start in the first free cycle.
     early = cocotb.start_soon(tb.read(p.OFG_REG_VERSION))
     await ClockCycles(dut.clk, 4)
     await FallingEdge(dut.clk)

@@ -403,9 +403,10 @@ async def test_landing_cycles(dut):
         seen.setdefault(name, set()).add(decided)
         tb.log.info("%s: decision %d, trigger %d, early %d, score %d", name, decided,
                     relative_valid(tb, record), record.early, record.score)
-        # data item taken one cycle after its word, field landing two later,
-        # exit four later, decision two later, trigger presented one later;
-        # the first beat lands four cycles after the type byte's item is taken
+        # The data item is taken one cycle after its word, the field lands two
+        # later, the exit four later, the decision two later and the trigger is
+        # presented one later. The first beat lands four cycles after the type
+        # byte's item is taken.
         anchor = {"K, X decides": (item_of_body(X_AT), 10),
                   "C, constant decides": (TYPE_ITEM, 12)}.get(name)
         if anchor is not None:

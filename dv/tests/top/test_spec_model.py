@@ -308,7 +308,7 @@ async def test_refusals_without_active_bank(dut):
     await tb.load(1, second)
     await check_state(tb, "refusals while armed")
 
-    # messages below the target find no bank; the switch at next supersedes
+    # Messages below the target find no bank, and the switch at next supersedes it.
     seq = await messages(tb, first, 0x100)
     await check_state(tb, "after messages with no bank")
     await tb.commit(0)
@@ -658,8 +658,9 @@ async def test_canary_read_errors(dut):
     await tb.load(1, second)
     await canary(tb, 1, vectors_for(tb, second, 3), OK)
 
-    # error on the first, a middle or the last of four vectors, every score
-    # right; a spoiled vector 0 below an error on vector 3 gives the mismatch
+    # An error on the first, a middle or the last of four vectors with every
+    # score right. A spoiled vector 0 below an error on vector 3 gives the
+    # mismatch.
     cases = [(SLVERR, LD_SLVERR, 0, None), (DECERR, LD_DECERR, 0, None),
              (SLVERR, LD_SLVERR, 3, None), (DECERR, LD_DECERR, 2, None),
              (SLVERR, LD_SLVERR, 1, None), (DECERR, LD_DECERR, 3, 0)]

@@ -851,8 +851,8 @@ async def test_reset_clears_map_state_and_registers(dut):
         seq += len(quotes)
         return ("send", data)
 
-    # state built before the reset; after it one key is mapped again onto its old
-    # slot without reset_state, one onto a new slot, and one not at all
+    # State is built before the reset. After it one key is mapped again onto its
+    # old slot without reset_state, one onto a new slot, and one not at all.
     before = [("map", key, slot, index + 1) for index, (key, slot) in
               enumerate(zip(RESET_KEYS, RESET_SLOTS))]
     before += [frame(RESET_KEYS * 4), frame(RESET_KEYS * 3)]
@@ -986,8 +986,8 @@ async def test_manager_and_stream_port_rules(dut):
             tb.ram.read_if.r_channel.pause = False
         await load
 
-    # triggers under a throttled sink, from both banks; a decision that meets a
-    # trigger waiting for tready is suppressed as output busy
+    # Triggers from both banks go to a throttled sink. A decision that meets a
+    # trigger waiting for tready is suppressed as output busy.
     await open_groups(tb, range(len(PORT_KEYS)))
     for slot, key in enumerate(PORT_KEYS):
         await tb.inst_map(key, slot + 1, slot)

@@ -235,7 +235,8 @@ async def test_descriptor_spare_bits_ignored(dut):
     seq, delta = await outcome(tb, profile, 0x300, [SPARE_KEY] * 3)
     expect(delta, "group 5 closed by a spare-bit reg_set", no_group=3)
 
-    # reopen it the same way; the triggers carry the slot of DESC2 bits 11:0
+    # The group is reopened the same way, and the triggers carry the slot of
+    # DESC2 bits 11:0.
     tb.model.reg_set(SPARE_GROUP, 255, 255, 255)
     words = host.reg_set(tb.next_tag(), SPARE_GROUP, 255, 255, 255)
     words[1] |= 0x1234_5680
@@ -539,7 +540,7 @@ async def test_shared_slot_and_disabled_updates(dut):
         seq += len(keys_prices)
         return ("send", data, outcome_counts, seq - len(keys_prices))
 
-    # group 2 stays closed from reset; the map edits go through either key
+    # Group 2 stays closed from reset, and the map edits go through either key.
     steps = [("map", first, SHARED_SLOT, 1), ("map", second, SHARED_SLOT, 1, True, False),
              frame([(first, price[0]), (second, price[1]), (first, price[2])], triggers=3),
              ("map", second, SHARED_SLOT, 2, True, False),

@@ -806,7 +806,7 @@ async def test_map_and_messages_meet_at_walk_end(dut):
         await tb.traffic_idle(20)
         assert tb.cycle < walk_end - 1000, "setup: datagrams not in during the walk"
 
-        # the load ends late in the walk; the commit must be armed before its end
+        # The load ends late in the walk, so the commit must be armed before its end.
         await until_cycle(tb, walk_end - 1000)
         seen["early"] = await read_counters(tb, [8, 11, 24])
         while tb.cycle < walk_end:

@@ -91,8 +91,8 @@ class Bench:
         self.driven = {}
         self.handles = {}
         self.pw_beats = deque()
-        # the loader holds a node beat while fsb is not ready, so cmp can see
-        # it in several cycles; the hold draws come from their own generator
+        # The loader holds a node beat while fsb is not ready, so cmp can see it
+        # in several cycles. The hold draws come from their own generator.
         self.pw_rng = random.Random(seed + 1)
         # the canary choice of port 0 and the values of the source it does
         # not take come from a third generator, so the messages stay the same

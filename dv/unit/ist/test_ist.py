@@ -675,8 +675,8 @@ async def test_edit_races(dut):
     ]
     for name, op, edit_key, args in edits:
         for offset in (-1, 0, 1, 2, 3):
-            # offset is the number of cycles from the command handshake to
-            # the message key; the key wins the map-read stage up to 1
+            # offset counts the cycles from the command handshake to the
+            # message key. The key wins the map-read stage up to 1.
             msg = Message(bench.rng, key)
             msg.fields = [(field, 0) for field, _ in msg.fields]
 
@@ -1054,8 +1054,8 @@ async def test_move_each_place(dut):
         assert expect.map.placement(target) == (way, (hash0, hash1)[way](target), position % 4)
         await check_keys(bench, expect, [target] + crowding.keys())
 
-        # room left behind every resident that had some; a probe that finds no
-        # room can start a move of its own, which the model follows
+        # Room is left behind every resident that had some. A probe that finds
+        # no room can start a move of its own, which the model follows.
         for place, entries in sorted(movable.items()):
             assert 4 - expect.map.used(*crowding.residents[place][2]) == (
                 len(entries) - (place == position))
@@ -1162,8 +1162,8 @@ async def test_move_slot_updates(dut):
     await clear_map(bench, expect)
     await shape(bench, expect, Crowding(MOVE_TARGET + 24, {3: (1,)}, seed=24))
 
-    # the new key mapped onto the moving key's slot with its state cleared; the
-    # clear lands at one point of the message stream
+    # The new key is mapped onto the moving key's slot with its state cleared.
+    # The clear lands at one point of the message stream.
     messages = line_rate(bench, [resident, neighbour], LINE_MESSAGES)
     cuts, _durations = await race(bench, expect, messages, [
         MapCommand(OP_MAP, target, slot=slot, group=61, enable=0, reset_state=1)], hole_every=3)
@@ -1355,8 +1355,8 @@ async def edit_around_key(bench, expect, key, edit_key, slot, offset):
     expect.map.map(key, slot, 7, 1, 1)
     await bench.run_messages([Message(bench.rng, key) for _ in range(2)], expect)
 
-    # offset is the number of cycles from the command handshake to the key;
-    # the key wins the map-read stage up to 1
+    # offset counts the cycles from the command handshake to the key. The key
+    # wins the map-read stage up to 1.
     late = fixed_fields(Message(bench.rng, key), [("key", 0), ("price", 0), ("size", 0)])
     late.dmask = 63
     cleared = copy.deepcopy(expect.map.slots[slot])
