@@ -18,8 +18,11 @@ MACRO_FLIST := rtl/ofg_macros_tb.f
 ci:
 	python3 dv/ci.py --venv $(VENV)
 
-# The four passes are independent and each runs on one thread. They run side
-# by side, with output held per pass to keep the messages of a pass together.
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+
+# four lint passes in parallel
 lint:
 	$(MAKE) --no-print-directory --jobs=4 --keep-going --output-sync=target \
 	  lint-verilator lint-slang
@@ -43,6 +46,10 @@ lint-slang-macros:
 
 lint-slang-plain:
 	slang -I$(INCDIR) -f $(SHIP_FLIST) --top $(TOP) -Wextra -Werror --error-limit 50 -q
+
+# ----------------------------------------------------------------------------
+# Simulation and proofs
+# ----------------------------------------------------------------------------
 
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/test
@@ -76,6 +83,10 @@ mutants:
 
 model:
 	bash dv/murphi/run_models.sh $(BUILD)/model
+
+# ----------------------------------------------------------------------------
+# Implementation
+# ----------------------------------------------------------------------------
 
 synth:
 	mkdir -p $(BUILD)/synth
