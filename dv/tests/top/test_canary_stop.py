@@ -24,10 +24,10 @@ CANARY_RUNNING_BIT = 6
 IMAGE_WINDOW = 0x20_0000
 VERSION_WITH_STOP = 0x0002_0100
 
-# Canary stop timing of the interface specification: a canary's status word
-# enters the status FIFO STATUS_OFFSET cycles after its last comparison, and
-# an urgent command with no load ahead reaches mdl within STOP_BOUND cycles of
-# its stop cycle.
+# Canary stop timing (Interface Specification, section 11.4). A canary's status
+# word enters the status FIFO STATUS_OFFSET cycles after its last comparison,
+# and an urgent command with no load ahead reaches mdl within STOP_BOUND cycles
+# of its stop cycle.
 STATUS_OFFSET = 3
 STOP_BOUND = 137
 
