@@ -13,7 +13,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.tsv"
-# cover points of the plan in the top-level cover file and the bound checkers
+# cover points in the top-level cover file and the bound checkers
 POINT_FILES = [ROOT / "dv" / "coverage" / "ofg_cover.sv"] + sorted(
     (ROOT / "rtl" / "checkers").glob("*.sv"))
 KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
@@ -198,7 +198,7 @@ def main():
                 f"branches {branch_pct:5.1f}% ({branch_hit}/{branch_found})")
         results.append((f"coverage::{unit}", ok, note))
 
-    # cover points of the plan, each declared once in the points files
+    # cover points, each declared once in the points files
     points = read_points(merged)
     declared = []
     for path in args.points:

@@ -1,6 +1,6 @@
 // ============================================================================
 // ofg_cover.sv
-// Cover points of the verification plan
+// Cover points of the Verification Plan
 // ============================================================================
 
 module ofg_cover (

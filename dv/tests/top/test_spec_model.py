@@ -26,7 +26,7 @@ from tbx_profiles import with_ensemble
 from test_spec_receive import PortRules
 
 # ----------------------------------------------------------------------------
-# Registers, opcodes and codes as the interface specification numbers them
+# Registers, opcodes and codes (Interface Specification, sections 8 and 9)
 # ----------------------------------------------------------------------------
 REG_IRQ_STATUS = 0x0010
 REG_ENGINE = 0x0020

@@ -15,7 +15,7 @@ from tbx_host import (WriteErrors, counter_delta, engine_light, first_switch, re
 from test_log import LogHost, check_records, mixed_datagram, mixed_engine
 
 # ----------------------------------------------------------------------------
-# Register map and field positions of the interface specification
+# Register map and field positions (Interface Specification, section 8)
 # ----------------------------------------------------------------------------
 IRQ_STATUS = 0x0010
 IRQ_MASK = 0x0014

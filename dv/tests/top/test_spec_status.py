@@ -23,7 +23,7 @@ from tbx_profiles import key_entry
 from test_log import LogHost, check_records
 
 # ----------------------------------------------------------------------------
-# Register map and field positions of the interface specification
+# Register map and field positions (Interface Specification, section 8)
 # ----------------------------------------------------------------------------
 ID = 0x0000
 VERSION = 0x0004
