@@ -250,14 +250,17 @@ again at line rate are given in the Interface Specification, section 4.5.
 -----------------------------------
 
 msg takes every rx item into a ring of eight payload words and a queue of four
-start and end items. Its ready is a register that depends only on the room in
-these two, so it never waits on the walk. After reset the ready is also held
-low until ist is first ready, so items that arrive while ist clears its
-memories stay in the rx payload FIFO. The framer reads one word per cycle
+start and end items. Its ready is a register that depends on the room in these
+two and on the framer's distance from the newest word, so it never waits on the
+walk. No item is taken while the framer is two words or more behind the next
+word. A framer that falls behind therefore leaves its lag in the rx payload
+FIFO, where counter 15 counts it, and not in the ring. After reset the ready is
+also held low until ist is first ready, so items that arrive while ist clears
+its memories stay in the rx payload FIFO. The framer reads one word per cycle
 from the ring, or the word arriving from rx once it has caught up, and tracks
 the feed header, the length prefixes and the type byte. It makes at most one
-message record per cycle and stays on a word while a further prefix lies
-wholly inside it. A record starts in the next cycle: it allocates a context in
+message record per cycle and stays on a word while a further prefix lies wholly
+inside it. A record starts in the next cycle: it allocates a context in
 fsb and takes the bank and epoch from mdl, and by then every message check of
 the Interface Specification is decided.
 

@@ -133,12 +133,10 @@ The findings of the architecture review are listed in the table.
        ``test_unstalled_latency``, ``top.test_rx_stall::test_burst_short_stall``
        and ``test_burst_long_stall`` (pass), which check the latency from the
        drain bound on. ``top.test_review_cases::test_stall_delay_short_stall``
-       and ``test_stall_delay_long_stall`` compare every trigger with the same
-       datagrams sent without the stall. They fail and are listed as known
-       issues. Behind the stall the triggers move three cycles more than
-       counter 15 counts, up to the frame boundaries, which matches a backlog in the ring of msg
-       (Microarchitecture, section 2.2) that the Interface Specification
-       does not account for.
+       and ``test_stall_delay_long_stall`` (pass) compare every trigger with
+       the same datagrams sent without the stall. msg takes no item while its
+       framer is two words behind (Microarchitecture, section 2.2), so a lag
+       of the framer is counted by counter 15 like any other stall.
 
 3. Second reading
 =================

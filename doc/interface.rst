@@ -317,7 +317,7 @@ assembled in the given order and sign- or zero-extended to a 64-bit value x.
 A field may also carry one role: key (the low 32 bits of x), price or size (x
 itself). A field with the land bit set becomes feature ``feature_id`` through
 that feature's quantizer. Fields must appear in the template in order of their
-last byte. A field lands two cycles after the message framer takes the data
+last byte. A field lands two cycles after the message framer reads the data
 item (section 4.5) that carries its last byte, but not ahead of its message's
 first landing beat or an earlier entry of the message, and not while
 back-pressure (counter 14) holds it. Up to eight entries of a message land per
@@ -327,7 +327,7 @@ A constant entry lands the 16-bit value in its entry, without a quantizer. The
 constants of a template land ahead of its fields, in the message's first
 landing beat, and a template with more than eight constants lands the rest in
 the beats that follow. The first landing beat never waits for a field. It
-comes at the earliest four cycles after the framer takes the data item with
+comes at the earliest four cycles after the framer reads the data item with
 the type byte, and when it comes that early, the fields of a template with
 constants land from the next cycle on. A derived entry is landed from the
 instrument state (section 5). A template that lands one feature id from two
@@ -388,10 +388,16 @@ feature whose last byte is in data item j reaches the framer in the unstalled
 cycle of item j.
 
 When the framer holds ``msg_rx_ready`` low, items wait in the 4 KB payload
-FIFO. The FIFO adds no cycle of its own. With u(i) the unstalled cycle of
-item i and h(i - 1) the cycle in which the previous item was taken, item i is
-presented from cycle max(u(i), h(i - 1) + 1) and stays presented, with
-unchanged fields, until it is taken. It follows that:
+FIFO. The FIFO adds no cycle of its own. The framer reads at most one word and
+makes at most one message record per cycle, and a record waits while no message
+context is free. msg takes a data item only while the framer is at most one
+word behind, so at most two data items are taken ahead of the framer and the
+rest of its lag waits in the FIFO, where counter 15 counts it. Once the framer
+reads a word in every cycle again, it has read every item taken within two
+cycles, and every later feature reaches it in the cycle its data item is taken.
+With u(i) the unstalled cycle of item i and h(i - 1) the cycle in which the
+previous item was taken, item i is presented from cycle max(u(i), h(i - 1) + 1)
+and stays presented, with unchanged fields, until it is taken. It follows that:
 
 * A stall of N consecutive cycles that starts with the FIFO empty, while the
   data items of a datagram arrive at line rate, holds N items. Every later

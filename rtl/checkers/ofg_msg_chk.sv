@@ -114,6 +114,11 @@ module ofg_msg_chk (
       }
   ));
 
+  // framer at most two words behind
+  a_framer_behind :
+  assert property (@(posedge clk) disable iff (off)
+                   ofg_msg.u_receive.wq_q - ofg_msg.frame_word <= 12'd2);
+
   // ==========================================================================
   // Beats
   // ==========================================================================

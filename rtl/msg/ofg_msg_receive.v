@@ -240,11 +240,20 @@ module ofg_msg_receive (
 
   assign retain = keep_later ? frame_word : keep_word;
 
+  // Framer distance
+  // No word is taken while the framer is two words behind, so its lag waits
+  // in rx, where counter 15 counts it. The late take only selects.
+  wire [OFG_GWORD_W-1:0] frame_behind = wq_q - frame_word;
+  wire frame_caught = frame_behind == {OFG_GWORD_W{1'b0}};
+  wire frame_near = frame_behind[OFG_GWORD_W-1:1] == {(OFG_GWORD_W - 1) {1'b0}};
+  wire frame_room = take_data ? frame_caught : frame_near;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_q <= 1'b0;
     end else begin
-      ready_q <= (ring_held < RING_WORDS[OFG_GWORD_W-1:0]) && (cq_count_next < CQ_DEPTH[CQ_W:0]);
+      ready_q <= (ring_held < RING_WORDS[OFG_GWORD_W-1:0]) && (cq_count_next < CQ_DEPTH[CQ_W:0]) &&
+                 frame_room;
     end
   end
 
