@@ -1456,6 +1456,48 @@ reference model. The tests are listed in the table.
      - Every frame event, and an FCS result for every frame
        (``a_fcs_aligned`` of the rx checker)
 
+13.1 Late-input logic and register writes
+-----------------------------------------
+
+``top.test_rx_review`` drives the receive-side logic that forms sums and
+compares ahead of the late inputs of ofg_msg and ofg_rx (Implementation
+Notes, section 2.3), and the registers that act one edge after their write
+(Interface Specification, section 8). Each register test queues its frame in
+the cycle after ``s_axil_bvalid`` rises and requires the start character
+within four cycles of that edge. Expected decisions, counters and filter
+outcomes come from the reference model. The tests are listed in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``test_held_message_at_datagram_end``
+     - Type byte at body byte 15, so every message waits for it. The last
+       message runs 0 to 16 bytes past the UDP payload or stops short of its
+       type byte, with the payload ending in every lane
+     - Counter 10 and every trigger against the model
+   * - ``test_held_message_cut_by_frame_end``
+     - The same layout, with the frame cut 0 to 23 body bytes into the last
+       message, from both start lanes
+     - Counters 10 and 44 and every trigger and cancel against the model
+   * - ``test_udp_port_write_ahead_of_frame``
+     - UDP_PORT changed eight times, each just ahead of a frame to the new or
+       the old port
+     - Counters 5 and 7 per frame
+   * - ``test_filter_writes_ahead_of_frame``
+     - GROUP_EN and the untagged bit of VLAN toggled just ahead of a frame
+     - Counters 5 and 7 per frame
+   * - ``test_feed_write_ahead_of_frame``
+     - FEED changed to four header layouts, each just ahead of a frame
+     - Sequences, decisions and counters against the model
+   * - ``test_bank_switch_between_held_messages``
+     - Six commits armed at a sequence inside a datagram, between banks whose
+       templates place their list rows differently
+     - The epoch of every message and the switch status words
+
 14. Make targets
 ================
 
