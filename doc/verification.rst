@@ -1497,6 +1497,10 @@ outcomes come from the reference model. The tests are listed in the table.
      - Six commits armed at a sequence inside a datagram, between banks whose
        templates place their list rows differently
      - The epoch of every message and the switch status words
+   * - ``test_random_layouts_back_to_back``
+     - 96 datagrams back to back for type offsets 0, 6, 11 and 15, with
+       random header lengths, body lengths, overruns, short bodies and cuts
+     - Counter 10 and every trigger and cancel against the model
 
 14. Make targets
 ================

@@ -307,3 +307,59 @@ async def test_bank_switch_between_held_messages(dut):
     tb.log.info("epochs in message order: %s", epochs)
     assert len(set(epochs)) == 7, f"epochs seen {sorted(set(epochs))}"
     await tb.finish()
+
+
+# ============================================================================
+# Random layouts back to back
+# ============================================================================
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_random_layouts_back_to_back(dut):
+    """Datagrams sent back to back, for type offsets 0 to 15, with random body
+    lengths, overruns and cuts, so that records wait behind one another while
+    the datagram ends and the frame ends arrive."""
+    tb = Testbench(dut, seed=807)
+    await tb.start()
+    before = await read_counters(tb, [10, 44])
+    seq = 0xE_0000
+    bank = 0
+    for phase, type_at in enumerate((0, 6, 11, 15)):
+        await tb.traffic_idle(50)
+        tb.model.feed = FeedConfig(header_length=tb.rng.choice((0, 8, 16, 21)),
+                                   type_offset=type_at)
+        await tb.write(p.OFG_REG_FEED, host.feed_register(tb.model.feed))
+        profile = offset_profile(3, 807 + phase, type_at, length=type_at + 25)
+        if phase == 0:
+            await engine_light(tb, profile, KEYS)
+        else:
+            bank = 1 - bank
+            await tb.load(bank, profile)
+            await tb.commit(bank)
+            await tb.drain(100)
+            await tb.check_deferred()
+
+        for index in range(24):
+            count = tb.rng.randint(1, 6)
+            keys = [tb.rng.choice(KEYS) for _ in range(count)]
+            bodies = [tb.bodies(profile, [key], length=type_at + 25 + tb.rng.randint(0, 12))[0]
+                      for key in keys]
+            lengths = [None] * count
+            shape = tb.rng.random()
+            if shape < 0.3:
+                lengths[-1] = len(bodies[-1]) + tb.rng.randint(1, 20)
+            elif shape < 0.5:
+                lengths[-1] = len(bodies[-1])
+                bodies[-1] = bodies[-1][:tb.rng.randint(0, type_at + 2)]
+            frame = with_fcs(udp_frame(build_payload(seq, bodies, tb.model.feed,
+                                                     lengths=lengths), tb.model.rx))
+            if shape > 0.85:
+                frame = truncated(frame, tb.rng.randint(4, 24))
+            tb.send(frame, lane4=tb.rng.random() < 0.5)
+            seq += count
+        await tb.drain(100)
+    await tb.drain()
+
+    delta = counter_delta(before, await read_counters(tb, [10, 44]))
+    aborted = sum(message.aborted for message in tb.board.order)
+    tb.log.info("counters: %s, model aborted %d", describe(delta), aborted)
+    assert delta[10] == aborted, f"aborted counter {delta[10]}, model {aborted}"
+    await tb.finish()
