@@ -646,9 +646,12 @@ findings are listed in the table, numbered after those of section 7.
        delivers it one 320 ps route earlier. The budgets come from unit
        synthesis timed alone by OpenSTA with a layout margin of 15 % and
        60 ps, and a pass-through net carries its input's budget plus the
-       unit's delay and a route (Implementation Notes, section 1). Four nets
-       still reach their receiver later than 2,080 ps, which leaves it less
-       than 480 ps, and no RTL change has been made for them.
+       unit's delay and a route (Implementation Notes, section 1). ofg_acc
+       sends ``acc_fsb_busy`` from a register, ofg_fsb registers the late
+       bits of ``msg_fsb_ann_rx`` and ``msg_fsb_alloc_*`` before any logic,
+       and the landing values go from their sources straight to ofg_cmp.
+       Two nets, ``msg_fsb_alloc_epoch`` and ``msg_fsb_alloc_flags``, still
+       reach ofg_fsb later than 2,080 ps and enter a register there.
      - ``syn/port_budgets.py`` on the unit netlists, which reports every net
        that reaches its receiver after 2,080 ps, and ``make pnr``, which
        times every unit layout against the generated budgets. The chains are

@@ -13,7 +13,7 @@ set ofg_port_budgets {
   ofg_rx   cfg_vlan_match               input    600 -
   ofg_rx   cfg_vlan_tagged              input    600 -
   ofg_rx   cfg_vlan_untagged            input    600 -
-  ofg_rx   msg_rx_ready                 input    640 -
+  ofg_rx   msg_rx_ready                 input    600 -
   ofg_rx   rst_n                        input   1280 reset
   ofg_rx   rx_busy                      output  1960 flop/465
   ofg_rx   rx_csr_event                 output  2320 flop/156
@@ -31,9 +31,9 @@ set ofg_port_budgets {
   ofg_msg  cfg_seq_off                  input    600 -
   ofg_msg  cfg_seq_width                input    600 -
   ofg_msg  cfg_type_off                 input    600 -
-  ofg_msg  fsb_msg_alloc_ctx            input    760 -
-  ofg_msg  fsb_msg_alloc_ready          input   1040 -
-  ofg_msg  fsb_msg_ann_ready            input   1120 -
+  ofg_msg  fsb_msg_alloc_ctx            input    720 -
+  ofg_msg  fsb_msg_alloc_ready          input   1000 -
+  ofg_msg  fsb_msg_ann_ready            input   1080 -
   ofg_msg  fsb_msg_eof_ready            input    680 -
   ofg_msg  ist_msg_ready                input   1280 -
   ofg_msg  mdl_msg_bank                 input   1560 -
@@ -45,37 +45,37 @@ set ofg_port_budgets {
   ofg_msg  mdl_pw_table                 input    560 -
   ofg_msg  mdl_pw_valid                 input    600 -
   ofg_msg  msg_csr_event                output  2320 flop/156
-  ofg_msg  msg_fsb_alloc_bank           output   880 through:mdl_msg_bank/45,flop/-
+  ofg_msg  msg_fsb_alloc_bank           output   880 through:mdl_msg_bank/42,flop/-
   ofg_msg  msg_fsb_alloc_epoch          output   680 through:mdl_msg_epoch/34,flop/-
-  ofg_msg  msg_fsb_alloc_flags          output   600 through:mdl_msg_bank/266,mdl_msg_bank_valid/143,flop/231
+  ofg_msg  msg_fsb_alloc_flags          output   600 through:mdl_msg_bank/292,mdl_msg_bank_valid/304,flop/270
   ofg_msg  msg_fsb_alloc_frame          output  2360 flop/119
   ofg_msg  msg_fsb_alloc_seq            output  2320 flop/136
   ofg_msg  msg_fsb_alloc_stamp          output  2360 flop/121
-  ofg_msg  msg_fsb_alloc_valid          output  1600 flop/771
+  ofg_msg  msg_fsb_alloc_valid          output  1600 flop/769
   ofg_msg  msg_fsb_ann_ctx              output  2320 flop/122
-  ofg_msg  msg_fsb_ann_feat             output  1920 flop/474
-  ofg_msg  msg_fsb_ann_lane             output   960 flop/1305
-  ofg_msg  msg_fsb_ann_now              output   960 flop/1323
-  ofg_msg  msg_fsb_ann_open             output  1040 through:ist_msg_ready/151,flop/312
-  ofg_msg  msg_fsb_ann_rx               output   880 through:rx_msg_kind/217,rx_msg_valid/233,flop/306
-  ofg_msg  msg_fsb_ann_wait             output   920 flop/1351
+  ofg_msg  msg_fsb_ann_feat             output  1920 flop/493
+  ofg_msg  msg_fsb_ann_lane             output  1000 flop/1282
+  ofg_msg  msg_fsb_ann_now              output  1000 flop/1300
+  ofg_msg  msg_fsb_ann_open             output   960 through:ist_msg_ready/212,flop/354
+  ofg_msg  msg_fsb_ann_rx               output   920 through:rx_msg_kind/160,rx_msg_valid/151,flop/354
+  ofg_msg  msg_fsb_ann_wait             output  1000 flop/1301
   ofg_msg  msg_fsb_end_count            output  2360 flop/118
   ofg_msg  msg_fsb_end_ctx              output  2360 flop/118
   ofg_msg  msg_fsb_end_flags            output  2360 flop/118
   ofg_msg  msg_fsb_end_valid            output  2280 flop/165
   ofg_msg  msg_fsb_eof_frame            output  2360 flop/119
   ofg_msg  msg_fsb_eof_ok               output  2360 flop/119
-  ofg_msg  msg_fsb_eof_valid            output  2200 flop/255
+  ofg_msg  msg_fsb_eof_valid            output  2200 flop/253
   ofg_msg  msg_fsb_land_ctx             output  2360 flop/119
   ofg_msg  msg_fsb_land_mask            output  2360 flop/118
   ofg_msg  msg_fsb_land_valid           output  2320 flop/156
-  ofg_msg  msg_fsb_land_value           output  1280 flop/1045
+  ofg_msg  msg_fsb_land_value           output  1280 flop/1042
   ofg_msg  msg_ist_end_abort            output  2360 flop/119
   ofg_msg  msg_ist_end_ctx              output  2360 flop/119
-  ofg_msg  msg_ist_end_valid            output  2280 flop/167
+  ofg_msg  msg_ist_end_valid            output  2280 flop/168
   ofg_msg  msg_ist_key                  output  2360 flop/119
   ofg_msg  msg_ist_key_ctx              output  2320 flop/153
-  ofg_msg  msg_ist_key_valid            output  2280 flop/167
+  ofg_msg  msg_ist_key_valid            output  2280 flop/166
   ofg_msg  msg_ist_price                output  2360 flop/119
   ofg_msg  msg_ist_price_ctx            output  2320 flop/153
   ofg_msg  msg_ist_price_valid          output  2280 flop/166
@@ -91,11 +91,11 @@ set ofg_port_budgets {
   ofg_msg  msg_ist_start_has_price      output  2360 flop/119
   ofg_msg  msg_ist_start_has_size       output  2360 flop/119
   ofg_msg  msg_ist_start_time           output  2360 flop/119
-  ofg_msg  msg_ist_start_valid          output  2280 flop/179
+  ofg_msg  msg_ist_start_valid          output  2280 flop/168
   ofg_msg  msg_mdl_seq                  output  2320 flop/136
-  ofg_msg  msg_mdl_start                output  1160 through:fsb_msg_alloc_ready/229,flop/978
-  ofg_msg  msg_pw_ready                 output  2200 flop/234
-  ofg_msg  msg_rx_ready                 output  2240 flop/191
+  ofg_msg  msg_mdl_start                output  1280 through:fsb_msg_alloc_ready/184,flop/956
+  ofg_msg  msg_pw_ready                 output  2200 flop/233
+  ofg_msg  msg_rx_ready                 output  2280 flop/189
   ofg_msg  rst_n                        input   1280 reset
   ofg_msg  rx_msg_bytes                 input   1400 -
   ofg_msg  rx_msg_data                  input   1120 -
@@ -107,7 +107,7 @@ set ofg_port_budgets {
   ofg_ist  csr_cmd_desc                 input    560 -
   ofg_ist  csr_ist_cmd_valid            input    600 -
   ofg_ist  csr_ist_sts_ready            input   1280 -
-  ofg_ist  fsb_ist_ann_ready            input   1120 -
+  ofg_ist  fsb_ist_ann_ready            input   1080 -
   ofg_ist  ist_csr_cmd_ready            output  2120 flop/325
   ofg_ist  ist_csr_sts_valid            output  2280 flop/175
   ofg_ist  ist_csr_sts_word             output  2280 flop/175
@@ -159,7 +159,7 @@ set ofg_port_budgets {
   ofg_ist  msg_ist_start_time           input    520 -
   ofg_ist  msg_ist_start_valid          input    600 -
   ofg_ist  rst_n                        input   1280 reset
-  ofg_fsb  acc_fsb_busy                 input   2160 -
+  ofg_fsb  acc_fsb_busy                 input    560 -
   ofg_fsb  acc_fsb_dec_ctx              input    600 -
   ofg_fsb  acc_fsb_dec_decision         input    600 -
   ofg_fsb  acc_fsb_dec_early            input    600 -
@@ -170,55 +170,55 @@ set ofg_port_budgets {
   ofg_fsb  acc_fsb_score_valid          input    560 -
   ofg_fsb  cmp_fsb_busy                 input   1080 -
   ofg_fsb  cmp_fsb_ready                input    560 -
-  ofg_fsb  fsb_acc_abort_ctx            output  2240 flop/208
-  ofg_fsb  fsb_acc_abort_valid          output  2280 flop/180
+  ofg_fsb  fsb_acc_abort_ctx            output  2240 flop/207
+  ofg_fsb  fsb_acc_abort_valid          output  2280 flop/184
   ofg_fsb  fsb_cmp_push_bank            output  2320 flop/156
+  ofg_fsb  fsb_cmp_push_cny             output  2240 flop/216
   ofg_fsb  fsb_cmp_push_ctx             output  2320 flop/156
   ofg_fsb  fsb_cmp_push_len             output  2160 flop/277
   ofg_fsb  fsb_cmp_push_start           output  2240 flop/218
   ofg_fsb  fsb_cmp_push_valid           output  2320 flop/156
-  ofg_fsb  fsb_cmp_push_value           output   640 through:ist_fsb_land_value/34,mdl_fsb_cny_land_value/89,msg_fsb_land_value/110,flop/431
   ofg_fsb  fsb_ctx_alloc_bank           output  2320 flop/156
-  ofg_fsb  fsb_ctx_alloc_ctx            output  2320 flop/156
-  ofg_fsb  fsb_ctx_alloc_live           output  2320 flop/156
+  ofg_fsb  fsb_ctx_alloc_ctx            output  2240 flop/222
+  ofg_fsb  fsb_ctx_alloc_live           output  2200 flop/234
   ofg_fsb  fsb_ctx_alloc_valid          output  2320 flop/156
-  ofg_fsb  fsb_ist_ann_ready            output  1760 through:cmp_fsb_ready/139,flop/278
-  ofg_fsb  fsb_log_cycle                output  2360 flop/119
+  ofg_fsb  fsb_ist_ann_ready            output  1800 through:cmp_fsb_ready/103,flop/242
+  ofg_fsb  fsb_log_cycle                output  2360 flop/120
   ofg_fsb  fsb_log_decision             output  2360 flop/119
   ofg_fsb  fsb_log_epoch                output  2360 flop/119
-  ofg_fsb  fsb_log_flags                output  2360 flop/119
+  ofg_fsb  fsb_log_flags                output  2360 flop/120
   ofg_fsb  fsb_log_score                output  2360 flop/119
   ofg_fsb  fsb_log_seq                  output  2360 flop/119
   ofg_fsb  fsb_log_slot                 output  2360 flop/119
   ofg_fsb  fsb_log_valid                output  2320 flop/156
-  ofg_fsb  fsb_mdl_cny_alloc_ctx        output  2120 flop/300
-  ofg_fsb  fsb_mdl_cny_alloc_ready      output  1080 through:msg_fsb_alloc_valid/96,flop/655
-  ofg_fsb  fsb_mdl_cny_ann_taken        output  2280 flop/160
+  ofg_fsb  fsb_mdl_cny_alloc_ctx        output  2160 flop/290
+  ofg_fsb  fsb_mdl_cny_alloc_ready      output  1080 through:msg_fsb_alloc_valid/87,flop/636
+  ofg_fsb  fsb_mdl_cny_ann_taken        output  2320 flop/156
   ofg_fsb  fsb_mdl_cny_done_abort       output  2320 flop/156
   ofg_fsb  fsb_mdl_cny_done_score       output  2360 flop/119
   ofg_fsb  fsb_mdl_cny_done_valid       output  2320 flop/156
   ofg_fsb  fsb_mdl_release_bank         output  2320 flop/156
   ofg_fsb  fsb_mdl_release_valid        output  2320 flop/156
-  ofg_fsb  fsb_msg_alloc_ctx            output  2120 flop/300
-  ofg_fsb  fsb_msg_alloc_ready          output  1840 flop/555
-  ofg_fsb  fsb_msg_ann_ready            output  1760 through:cmp_fsb_ready/139,flop/278
-  ofg_fsb  fsb_msg_eof_ready            output  2200 flop/236
+  ofg_fsb  fsb_msg_alloc_ctx            output  2160 flop/290
+  ofg_fsb  fsb_msg_alloc_ready          output  1880 flop/538
+  ofg_fsb  fsb_msg_ann_ready            output  1800 through:cmp_fsb_ready/103,flop/242
+  ofg_fsb  fsb_msg_eof_ready            output  2200 flop/242
   ofg_fsb  fsb_pw_ready                 output  2160 flop/268
-  ofg_fsb  fsb_trg_decision             output  1240 through:acc_fsb_dec_ctx/564,acc_fsb_dec_decision/365,acc_fsb_dec_valid/349,flop/872
-  ofg_fsb  fsb_trg_early                output  1200 through:acc_fsb_dec_ctx/590,acc_fsb_dec_decision/390,acc_fsb_dec_early/119,acc_fsb_dec_valid/374,flop/898
-  ofg_fsb  fsb_trg_enable               output  1280 through:acc_fsb_dec_ctx/512,acc_fsb_dec_decision/327,acc_fsb_dec_valid/306,flop/890
-  ofg_fsb  fsb_trg_epoch                output  1200 through:acc_fsb_dec_ctx/601,acc_fsb_dec_decision/401,acc_fsb_dec_valid/385,flop/885
-  ofg_fsb  fsb_trg_flags                output  1200 through:acc_fsb_dec_ctx/601,acc_fsb_dec_decision/401,acc_fsb_dec_early/119,acc_fsb_dec_valid/385,flop/898
-  ofg_fsb  fsb_trg_frame                output  1240 through:acc_fsb_dec_ctx/552,acc_fsb_dec_decision/367,acc_fsb_dec_valid/346,flop/892
-  ofg_fsb  fsb_trg_kind                 output  1400 through:acc_fsb_dec_ctx/415,acc_fsb_dec_decision/229,acc_fsb_dec_valid/208,flop/562
-  ofg_fsb  fsb_trg_mapped               output  1280 through:acc_fsb_dec_ctx/512,acc_fsb_dec_decision/327,acc_fsb_dec_valid/306,flop/850
-  ofg_fsb  fsb_trg_ok                   output  1360 through:acc_fsb_dec_ctx/456,acc_fsb_dec_decision/272,acc_fsb_dec_valid/251,flop/579
-  ofg_fsb  fsb_trg_rgroup               output  1280 through:acc_fsb_dec_ctx/508,acc_fsb_dec_decision/324,acc_fsb_dec_valid/303,flop/850
-  ofg_fsb  fsb_trg_score                output  1200 through:acc_fsb_dec_ctx/586,acc_fsb_dec_decision/386,acc_fsb_dec_score/108,acc_fsb_dec_valid/370,flop/859
-  ofg_fsb  fsb_trg_seq                  output  1200 through:acc_fsb_dec_ctx/601,acc_fsb_dec_decision/401,acc_fsb_dec_valid/385,flop/877
-  ofg_fsb  fsb_trg_slot                 output  1280 through:acc_fsb_dec_ctx/521,acc_fsb_dec_decision/288,acc_fsb_dec_valid/269,flop/872
-  ofg_fsb  fsb_trg_stamp                output  1200 through:acc_fsb_dec_ctx/601,acc_fsb_dec_decision/401,acc_fsb_dec_valid/385,flop/885
-  ofg_fsb  fsb_trg_valid                output  1320 through:acc_fsb_dec_ctx/500,acc_fsb_dec_decision/304,acc_fsb_dec_valid/284,flop/535
+  ofg_fsb  fsb_trg_decision             output  1320 through:acc_fsb_dec_ctx/498,acc_fsb_dec_decision/307,acc_fsb_dec_valid/287,flop/855
+  ofg_fsb  fsb_trg_early                output  1280 through:acc_fsb_dec_ctx/530,acc_fsb_dec_decision/339,acc_fsb_dec_early/119,acc_fsb_dec_valid/320,flop/884
+  ofg_fsb  fsb_trg_enable               output  1280 through:acc_fsb_dec_ctx/510,acc_fsb_dec_decision/319,acc_fsb_dec_valid/299,flop/874
+  ofg_fsb  fsb_trg_epoch                output  1280 through:acc_fsb_dec_ctx/535,acc_fsb_dec_decision/340,acc_fsb_dec_valid/323,flop/868
+  ofg_fsb  fsb_trg_flags                output  1280 through:acc_fsb_dec_ctx/533,acc_fsb_dec_decision/342,acc_fsb_dec_early/119,acc_fsb_dec_valid/323,flop/884
+  ofg_fsb  fsb_trg_frame                output  1200 through:acc_fsb_dec_ctx/595,acc_fsb_dec_decision/404,acc_fsb_dec_valid/385,flop/857
+  ofg_fsb  fsb_trg_kind                 output  1360 through:acc_fsb_dec_ctx/467,acc_fsb_dec_decision/273,acc_fsb_dec_valid/257,flop/505
+  ofg_fsb  fsb_trg_mapped               output  1320 through:acc_fsb_dec_ctx/490,acc_fsb_dec_decision/299,acc_fsb_dec_valid/280,flop/851
+  ofg_fsb  fsb_trg_ok                   output  1200 through:acc_fsb_dec_ctx/590,acc_fsb_dec_decision/399,acc_fsb_dec_valid/380,flop/622
+  ofg_fsb  fsb_trg_rgroup               output  1280 through:acc_fsb_dec_ctx/520,acc_fsb_dec_decision/327,acc_fsb_dec_valid/308,flop/880
+  ofg_fsb  fsb_trg_score                output  1280 through:acc_fsb_dec_ctx/521,acc_fsb_dec_decision/330,acc_fsb_dec_score/120,acc_fsb_dec_valid/311,flop/880
+  ofg_fsb  fsb_trg_seq                  output  1280 through:acc_fsb_dec_ctx/518,acc_fsb_dec_decision/327,acc_fsb_dec_valid/308,flop/870
+  ofg_fsb  fsb_trg_slot                 output  1280 through:acc_fsb_dec_ctx/518,acc_fsb_dec_decision/327,acc_fsb_dec_valid/308,flop/878
+  ofg_fsb  fsb_trg_stamp                output  1280 through:acc_fsb_dec_ctx/518,acc_fsb_dec_decision/327,acc_fsb_dec_valid/308,flop/875
+  ofg_fsb  fsb_trg_valid                output  1320 through:acc_fsb_dec_ctx/487,acc_fsb_dec_decision/293,acc_fsb_dec_valid/275,flop/525
   ofg_fsb  ist_fsb_ann_ctx              input    920 -
   ofg_fsb  ist_fsb_ann_feat             input   1000 -
   ofg_fsb  ist_fsb_ann_mask             input    960 -
@@ -229,7 +229,6 @@ set ofg_port_budgets {
   ofg_fsb  ist_fsb_land_ctx             input    960 -
   ofg_fsb  ist_fsb_land_mask            input   1200 -
   ofg_fsb  ist_fsb_land_valid           input    640 -
-  ofg_fsb  ist_fsb_land_value           input   1800 -
   ofg_fsb  ist_fsb_map_ctx              input    600 -
   ofg_fsb  ist_fsb_map_enable           input    600 -
   ofg_fsb  ist_fsb_map_mapped           input    600 -
@@ -239,19 +238,18 @@ set ofg_port_budgets {
   ofg_fsb  mdl_fsb_cny_alloc_bank       input    600 -
   ofg_fsb  mdl_fsb_cny_alloc_epoch      input    720 -
   ofg_fsb  mdl_fsb_cny_alloc_seq        input    640 -
-  ofg_fsb  mdl_fsb_cny_alloc_valid      input   1320 -
+  ofg_fsb  mdl_fsb_cny_alloc_valid      input   1280 -
   ofg_fsb  mdl_fsb_cny_ann_ctx          input    680 -
-  ofg_fsb  mdl_fsb_cny_ann_feat         input   1720 -
+  ofg_fsb  mdl_fsb_cny_ann_feat         input   1680 -
   ofg_fsb  mdl_fsb_cny_ann_mask         input    320 -
-  ofg_fsb  mdl_fsb_cny_ann_valid        input   1440 -
-  ofg_fsb  mdl_fsb_cny_end_count        input   1720 -
+  ofg_fsb  mdl_fsb_cny_ann_valid        input   1400 -
+  ofg_fsb  mdl_fsb_cny_end_count        input   1680 -
   ofg_fsb  mdl_fsb_cny_end_ctx          input    680 -
-  ofg_fsb  mdl_fsb_cny_end_flags        input   1400 -
-  ofg_fsb  mdl_fsb_cny_end_valid        input   1360 -
+  ofg_fsb  mdl_fsb_cny_end_flags        input   1360 -
+  ofg_fsb  mdl_fsb_cny_end_valid        input   1320 -
   ofg_fsb  mdl_fsb_cny_land_ctx         input    560 -
   ofg_fsb  mdl_fsb_cny_land_mask        input    320 -
   ofg_fsb  mdl_fsb_cny_land_valid       input    600 -
-  ofg_fsb  mdl_fsb_cny_land_value       input    520 -
   ofg_fsb  mdl_pw_addr                  input    520 -
   ofg_fsb  mdl_pw_bank                  input    680 -
   ofg_fsb  mdl_pw_data                  input    520 -
@@ -266,11 +264,11 @@ set ofg_port_budgets {
   ofg_fsb  msg_fsb_alloc_valid          input   1280 -
   ofg_fsb  msg_fsb_ann_ctx              input    560 -
   ofg_fsb  msg_fsb_ann_feat             input    960 -
-  ofg_fsb  msg_fsb_ann_lane             input   1920 -
-  ofg_fsb  msg_fsb_ann_now              input   1920 -
-  ofg_fsb  msg_fsb_ann_open             input   1840 -
-  ofg_fsb  msg_fsb_ann_rx               input   2000 -
-  ofg_fsb  msg_fsb_ann_wait             input   1960 -
+  ofg_fsb  msg_fsb_ann_lane             input   1880 -
+  ofg_fsb  msg_fsb_ann_now              input   1880 -
+  ofg_fsb  msg_fsb_ann_open             input   1920 -
+  ofg_fsb  msg_fsb_ann_rx               input   1960 -
+  ofg_fsb  msg_fsb_ann_wait             input   1880 -
   ofg_fsb  msg_fsb_end_count            input    520 -
   ofg_fsb  msg_fsb_end_ctx              input    520 -
   ofg_fsb  msg_fsb_end_flags            input    520 -
@@ -281,54 +279,56 @@ set ofg_port_budgets {
   ofg_fsb  msg_fsb_land_ctx             input    520 -
   ofg_fsb  msg_fsb_land_mask            input    520 -
   ofg_fsb  msg_fsb_land_valid           input    560 -
-  ofg_fsb  msg_fsb_land_value           input   1600 -
   ofg_fsb  rst_n                        input   1280 reset
   ofg_fsb  rx_msg_bytes                 input   1400 -
-  ofg_cmp  cmp_acc_exit_leaf            output  1280 flop/1045
-  ofg_cmp  cmp_acc_exit_slot            output  1440 flop/922
-  ofg_cmp  cmp_acc_exit_valid           output  1360 flop/959
-  ofg_cmp  cmp_acc_slot_ctx             output  1520 flop/839
-  ofg_cmp  cmp_acc_slot_valid           output  1360 flop/983
-  ofg_cmp  cmp_fsb_busy                 output  1800 flop/605
+  ofg_cmp  cmp_acc_exit_leaf            output  1320 flop/1013
+  ofg_cmp  cmp_acc_exit_slot            output  1400 flop/924
+  ofg_cmp  cmp_acc_exit_valid           output  1400 flop/956
+  ofg_cmp  cmp_acc_slot_ctx             output  1520 flop/820
+  ofg_cmp  cmp_acc_slot_valid           output  1360 flop/960
+  ofg_cmp  cmp_fsb_busy                 output  1800 flop/578
   ofg_cmp  cmp_fsb_ready                output  2320 flop/156
   ofg_cmp  cmp_pw_ready                 output  2160 flop/280
   ofg_cmp  fsb_cmp_push_bank            input    560 -
+  ofg_cmp  fsb_cmp_push_cny             input    640 -
   ofg_cmp  fsb_cmp_push_ctx             input    560 -
   ofg_cmp  fsb_cmp_push_len             input    720 -
   ofg_cmp  fsb_cmp_push_start           input    640 -
   ofg_cmp  fsb_cmp_push_valid           input    560 -
-  ofg_cmp  fsb_cmp_push_value           input   2240 -
   ofg_cmp  fsb_ctx_alloc_bank           input    560 -
-  ofg_cmp  fsb_ctx_alloc_ctx            input    560 -
-  ofg_cmp  fsb_ctx_alloc_live           input    560 -
+  ofg_cmp  fsb_ctx_alloc_ctx            input    640 -
+  ofg_cmp  fsb_ctx_alloc_live           input    680 -
   ofg_cmp  fsb_ctx_alloc_valid          input    560 -
+  ofg_cmp  ist_cmp_land_value           input   1800 -
   ofg_cmp  mdl_cfg_shape                input    600 -
+  ofg_cmp  mdl_cmp_cny_land_value       input    520 -
   ofg_cmp  mdl_pw_addr                  input    520 -
   ofg_cmp  mdl_pw_bank                  input    680 -
   ofg_cmp  mdl_pw_data                  input    520 -
   ofg_cmp  mdl_pw_table                 input    560 -
   ofg_cmp  mdl_pw_valid                 input    600 -
+  ofg_cmp  msg_cmp_land_value           input   1600 -
   ofg_cmp  rst_n                        input   1280 reset
-  ofg_acc  acc_fsb_busy                 output   720 flop/1516
-  ofg_acc  acc_fsb_dec_ctx              output  2280 flop/159
+  ofg_acc  acc_fsb_busy                 output  2320 flop/156
+  ofg_acc  acc_fsb_dec_ctx              output  2280 flop/166
   ofg_acc  acc_fsb_dec_decision         output  2280 flop/174
-  ofg_acc  acc_fsb_dec_early            output  2280 flop/160
+  ofg_acc  acc_fsb_dec_early            output  2280 flop/174
   ofg_acc  acc_fsb_dec_score            output  2280 flop/174
   ofg_acc  acc_fsb_dec_valid            output  2320 flop/156
-  ofg_acc  acc_fsb_score                output  2280 flop/173
+  ofg_acc  acc_fsb_score                output  2280 flop/174
   ofg_acc  acc_fsb_score_ctx            output  2280 flop/174
   ofg_acc  acc_fsb_score_valid          output  2320 flop/156
-  ofg_acc  acc_pw_ready                 output  2200 flop/255
-  ofg_acc  cmp_acc_exit_leaf            input   1600 -
-  ofg_acc  cmp_acc_exit_slot            input   1440 -
-  ofg_acc  cmp_acc_exit_valid           input   1520 -
+  ofg_acc  acc_pw_ready                 output  2200 flop/249
+  ofg_acc  cmp_acc_exit_leaf            input   1560 -
+  ofg_acc  cmp_acc_exit_slot            input   1480 -
+  ofg_acc  cmp_acc_exit_valid           input   1480 -
   ofg_acc  cmp_acc_slot_ctx             input   1360 -
   ofg_acc  cmp_acc_slot_valid           input   1520 -
   ofg_acc  fsb_acc_abort_ctx            input    640 -
   ofg_acc  fsb_acc_abort_valid          input    600 -
   ofg_acc  fsb_ctx_alloc_bank           input    560 -
-  ofg_acc  fsb_ctx_alloc_ctx            input    560 -
-  ofg_acc  fsb_ctx_alloc_live           input    560 -
+  ofg_acc  fsb_ctx_alloc_ctx            input    640 -
+  ofg_acc  fsb_ctx_alloc_live           input    680 -
   ofg_acc  fsb_ctx_alloc_valid          input    560 -
   ofg_acc  mdl_cfg_buy                  input    600 -
   ofg_acc  mdl_cfg_early                input    600 -
@@ -346,20 +346,20 @@ set ofg_port_budgets {
   ofg_trg  csr_trg_cmd_valid            input    600 -
   ofg_trg  csr_trg_halt                 input    600 -
   ofg_trg  csr_trg_sts_ready            input   1240 -
-  ofg_trg  fsb_trg_decision             input   1640 -
-  ofg_trg  fsb_trg_early                input   1680 -
+  ofg_trg  fsb_trg_decision             input   1560 -
+  ofg_trg  fsb_trg_early                input   1600 -
   ofg_trg  fsb_trg_enable               input   1600 -
-  ofg_trg  fsb_trg_epoch                input   1680 -
-  ofg_trg  fsb_trg_flags                input   1680 -
-  ofg_trg  fsb_trg_frame                input   1640 -
-  ofg_trg  fsb_trg_kind                 input   1480 -
-  ofg_trg  fsb_trg_mapped               input   1600 -
-  ofg_trg  fsb_trg_ok                   input   1520 -
+  ofg_trg  fsb_trg_epoch                input   1600 -
+  ofg_trg  fsb_trg_flags                input   1600 -
+  ofg_trg  fsb_trg_frame                input   1680 -
+  ofg_trg  fsb_trg_kind                 input   1520 -
+  ofg_trg  fsb_trg_mapped               input   1560 -
+  ofg_trg  fsb_trg_ok                   input   1680 -
   ofg_trg  fsb_trg_rgroup               input   1600 -
-  ofg_trg  fsb_trg_score                input   1680 -
-  ofg_trg  fsb_trg_seq                  input   1680 -
+  ofg_trg  fsb_trg_score                input   1600 -
+  ofg_trg  fsb_trg_seq                  input   1600 -
   ofg_trg  fsb_trg_slot                 input   1600 -
-  ofg_trg  fsb_trg_stamp                input   1680 -
+  ofg_trg  fsb_trg_stamp                input   1600 -
   ofg_trg  fsb_trg_valid                input   1560 -
   ofg_trg  m_axis_tdata                 output  2360 flop/119
   ofg_trg  m_axis_tlast                 output   768 flop/-
@@ -414,9 +414,9 @@ set ofg_port_budgets {
   ofg_mdl  csr_mdl_cmd_valid            input    600 -
   ofg_mdl  csr_mdl_sts_ready            input   1240 -
   ofg_mdl  csr_mdl_urgent               input    560 -
-  ofg_mdl  fsb_mdl_cny_alloc_ctx        input    760 -
+  ofg_mdl  fsb_mdl_cny_alloc_ctx        input    720 -
   ofg_mdl  fsb_mdl_cny_alloc_ready      input   1800 -
-  ofg_mdl  fsb_mdl_cny_ann_taken        input    600 -
+  ofg_mdl  fsb_mdl_cny_ann_taken        input    560 -
   ofg_mdl  fsb_mdl_cny_done_abort       input    560 -
   ofg_mdl  fsb_mdl_cny_done_score       input    520 -
   ofg_mdl  fsb_mdl_cny_done_valid       input    560 -
@@ -459,15 +459,15 @@ set ofg_port_budgets {
   ofg_mdl  mdl_fsb_cny_alloc_bank       output  2280 flop/184
   ofg_mdl  mdl_fsb_cny_alloc_epoch      output  2160 flop/275
   ofg_mdl  mdl_fsb_cny_alloc_seq        output  2240 flop/212
-  ofg_mdl  mdl_fsb_cny_alloc_valid      output  1560 through:csr_mdl_urgent/244,fsb_mdl_cny_ann_taken/288,flop/405
+  ofg_mdl  mdl_fsb_cny_alloc_valid      output  1600 through:csr_mdl_urgent/244,fsb_mdl_cny_ann_taken/288,flop/405
   ofg_mdl  mdl_fsb_cny_ann_ctx          output  2200 flop/226
-  ofg_mdl  mdl_fsb_cny_ann_feat         output  1160 through:fsb_mdl_cny_ann_taken/627,flop/674
+  ofg_mdl  mdl_fsb_cny_ann_feat         output  1200 through:fsb_mdl_cny_ann_taken/627,flop/674
   ofg_mdl  mdl_fsb_cny_ann_mask         output  2560 flop/-
-  ofg_mdl  mdl_fsb_cny_ann_valid        output  1440 through:csr_mdl_urgent/188,fsb_mdl_cny_ann_taken/376,flop/435
-  ofg_mdl  mdl_fsb_cny_end_count        output  1160 through:fsb_mdl_cny_ann_taken/627,flop/674
+  ofg_mdl  mdl_fsb_cny_ann_valid        output  1480 through:csr_mdl_urgent/188,fsb_mdl_cny_ann_taken/376,flop/435
+  ofg_mdl  mdl_fsb_cny_end_count        output  1200 through:fsb_mdl_cny_ann_taken/627,flop/674
   ofg_mdl  mdl_fsb_cny_end_ctx          output  2200 flop/226
-  ofg_mdl  mdl_fsb_cny_end_flags        output  1480 through:fsb_mdl_cny_ann_taken/335,flop/383
-  ofg_mdl  mdl_fsb_cny_end_valid        output  1520 through:fsb_mdl_cny_ann_taken/305,flop/363
+  ofg_mdl  mdl_fsb_cny_end_flags        output  1520 through:fsb_mdl_cny_ann_taken/335,flop/383
+  ofg_mdl  mdl_fsb_cny_end_valid        output  1560 through:fsb_mdl_cny_ann_taken/305,flop/363
   ofg_mdl  mdl_fsb_cny_land_ctx         output  2320 flop/156
   ofg_mdl  mdl_fsb_cny_land_mask        output  2560 flop/-
   ofg_mdl  mdl_fsb_cny_land_valid       output  2280 flop/169
@@ -481,7 +481,7 @@ set ofg_port_budgets {
   ofg_mdl  mdl_pw_table                 output  2320 flop/122
   ofg_mdl  mdl_pw_valid                 output  2280 flop/176
   ofg_mdl  msg_mdl_seq                  input    560 -
-  ofg_mdl  msg_mdl_start                input   1720 -
+  ofg_mdl  msg_mdl_start                input   1600 -
   ofg_mdl  msg_pw_ready                 input    680 -
   ofg_mdl  rst_n                        input   1280 reset
   ofg_mdl  rx_busy                      input    920 -

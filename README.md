@@ -114,8 +114,8 @@ This is a pre-release with every feature of the requirements built. It
 becomes release 1.0 when every unit has passed `make pnr` against the per-net
 port budgets of `syn/pnr/port_budgets.tcl`, or has its miss listed in
 `dv/known_issues.txt` after two attempts. The latency target is missed at the
-node limit, and four nets between units leave their receivers less than
-480 ps of the cycle (`pnr::port_budget_chains`).
+node limit. Two nets between units leave their receiver less than 480 ps of
+the cycle, and it registers them before any logic (`pnr::port_budget_chains`).
 
 Failing tests, missed targets and open limits are listed with a reason each
 in `dv/known_issues.txt`, and none of them is a data corruption or a hang. A
