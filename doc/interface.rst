@@ -217,9 +217,9 @@ the first one that fails decides the datagram's one count.
      - Frame bad
 
 A datagram that passes the header checks is admitted only if the payload FIFO
-(4 KB) can hold its whole UDP payload. Otherwise it is dropped whole and
-counted (ADMIT count), so a datagram is either evaluated completely or not at
-all. Bytes after the IP total length are Ethernet padding and are ignored.
+(4 KB) can hold its whole UDP payload (section 4.5). Otherwise it is dropped
+whole and counted (ADMIT count), so a datagram is either evaluated completely
+or not at all. Bytes after the IP total length are Ethernet padding and are ignored.
 
 A frame is bad when its FCS, control characters, length or truncation check
 fails. Its messages are still evaluated, and every trigger of the frame is
@@ -422,12 +422,19 @@ d + ceil(N / 5) onwards is presented in its unstalled cycle. A stall of one to
 five cycles is therefore absorbed by the next frame boundary. Maximum-size
 frames arrive every 192 or 193 cycles at this gap.
 
-A stall does not lose a datagram that is already admitted. The next datagram
-is admitted when the items held at its decision plus its own items are at
-most 512, so a stall of up to 326 cycles never drops a datagram of 1,472
-payload bytes (186 items). Counter 15 (section 8.1) counts every
+A stall does not lose a datagram that is already admitted. The admission
+decision of the next datagram is taken in cycle t of its start item in the
+table above, the cycle of the word that holds the last byte of its UDP header,
+and is counted under counter 6 or 7 (section 8.1). The datagram is admitted
+when the items held in the cycle before its decision plus its own items are at
+most 512. An item counts as held in every cycle from its unstalled cycle to
+the cycle before the one in which it is taken. An item that the framer takes
+in the decision cycle is therefore still counted, and a datagram that would
+fit only without that item is dropped. Counter 15 (section 8.1) counts every
 cycle in which an item is presented and not taken, and the number of items
 held never exceeds the increase of that counter since the FIFO was last empty.
+A stall of up to 326 cycles that starts with the FIFO empty therefore never
+drops a datagram of 1,472 payload bytes (186 items).
 
 5. Instrument state
 ===================

@@ -159,7 +159,10 @@ from the RTL, and ``top.test_port_timing`` checks them at the ports. The
 status word edges of an idle block, the cycle at which ``reg_set`` takes
 effect and the decision cycle of a refused message were measured on the
 design, and ``top.test_spec_gaps`` and ``top.test_spec_readings`` check them.
-These tests therefore check the design against its own figures.
+The admission decision cycle of a datagram was taken from the
+Microarchitecture, section 2.1, and confirmed on the design, and the
+``test_admission_room`` tests of section 13 check it. These tests therefore
+check the design against its own figures.
 Trigger latency and the admission cycle are measured as section 12 describes,
 and the receive checks at the ends of their ranges as section 13 describes.
 
@@ -1419,7 +1422,19 @@ printed by ``make test`` (top.test_review_cases) on commit 3d78b39.
 The length and truncation checks of the receive path are tested at the ends
 of their ranges (Interface Specification, section 4.1). The expected counter
 steps and frame events of every frame come from the receive check of the
-reference model. The tests are listed in the table.
+reference model.
+
+The admission rule of the payload FIFO is tested at its exact room
+(Interface Specification, section 4.5). ``msg_rx_ready`` is held low from
+reset while two datagrams fill the FIFO, and a third datagram is then
+offered. A reference in the testbench applies the rule to the unstalled cycles
+of the items and to the cycles in which ``msg_rx_ready`` was driven high, and
+the admission or drop is read from bits 7 and 6 of ``rx_csr_event``. One item taken in the
+cycle before, in or after the decision cycle shows at the ports which cycle
+the rule counts. Every item must also be presented and taken in the cycles
+the reference gives.
+
+The tests are listed in the table.
 
 .. list-table::
    :header-rows: 1
@@ -1455,6 +1470,28 @@ reference model. The tests are listed in the table.
        a lane-4 frame ended in its SFD word by the ``/S/`` of the next frame
      - Every frame event, and an FCS result for every frame
        (``a_fcs_aligned`` of the rx checker)
+   * - ``rx.test_rx::test_admission_room_exact``
+     - 326 items held, then a datagram of 1,472 payload bytes (186 items)
+     - Admitted, with 512 items in the FIFO
+   * - ``rx.test_rx::test_admission_room_one_over``
+     - 327 items held, then a datagram of 186 items
+     - Dropped
+   * - ``rx.test_rx::test_admission_room_one_over_short_item``
+     - 326 items held, then a datagram of 1,473 payload bytes whose last data
+       item holds one byte (187 items)
+     - Dropped
+   * - ``rx.test_rx::test_admission_room_take_before_decision``
+     - 327 items, one of them taken in the cycle before the decision, then a
+       datagram of 186 items
+     - Admitted
+   * - ``rx.test_rx::test_admission_room_take_in_decision_cycle``
+     - 327 items, one of them taken in the decision cycle, then a datagram of
+       186 items
+     - Dropped, because the item taken in the decision cycle still counts
+   * - ``rx.test_rx::test_admission_room_take_at_start_cycle``
+     - 327 items, one of them taken in the cycle after the decision, which is
+       the unstalled cycle of the start item, then a datagram of 186 items
+     - Dropped
 
 13.1 Late-input logic and register writes
 -----------------------------------------

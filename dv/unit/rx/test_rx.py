@@ -15,8 +15,9 @@ from scapy.layers.inet import IPOption
 
 from ofgmodel.frames import (DROP_FILTER, DROP_HEADER, PREAMBLE, fcs, received, rx_check,
                              udp_frame, with_fcs)
-from rx_model import (ITEM_BYTES, KIND_DATA, KIND_END, KIND_START, UDP_PAYLOAD,
-                      Arrival, Item, expected_items, feed_config, feed_datagram, rx_config)
+from rx_model import (ITEM_BYTES, KIND_DATA, KIND_END, KIND_START, TAG_MASK, UDP_PAYLOAD,
+                      Arrival, Item, expected_items, feed_config, feed_datagram, frame_items,
+                      rx_config)
 
 CLOCK_PS = 2560
 TOD_BASE = (1 << 32) - 40_000
@@ -692,3 +693,187 @@ async def test_frame_without_bytes(dut):
     assert len(bench.arrivals) == 23 and not bench.pending, \
         f"setup: {len(bench.arrivals)} frames seen"
     check_counts(bench, model_counts(bench.arrivals, config))
+
+
+# ============================================================================
+# Admission room at its boundary
+# ============================================================================
+ROOM_FILL_CYCLES = 4000
+ROOM_RELEASE_AFTER = 3
+ROOM_DRAIN_CYCLES = 64
+
+
+def datagram_items(payload_bytes):
+    return 2 + ceil_div(payload_bytes, ITEM_BYTES)
+
+
+def reference_takes(items, ready):
+    """Taken cycle of each item under the presentation rule, for a ready
+    pattern given as a predicate on the cycle."""
+    previous = None
+    for item in items:
+        cycle = item.due if previous is None else max(item.due, previous + 1)
+        while not ready(cycle):
+            cycle += 1
+        item.taken = previous = cycle
+
+
+def reference_admission(arrivals, config, ready):
+    """Items expected from the frames when each datagram is admitted only if
+    the items held in the cycle before its decision plus its own items are
+    at most 512. The decision is in the cycle of the word with the last byte
+    of the UDP header, one cycle ahead of the unstalled cycle of the start
+    item."""
+    items = []
+    decisions = []
+    tag = 0
+    for arrival in arrivals:
+        frame = frame_items(arrival, tag, tag & TAG_MASK, config)
+        if frame is None:
+            continue
+        decision = frame[0].reference
+        reference_takes(items, ready)
+        held = sum(1 for item in items if item.due <= decision - 1 < item.taken)
+        admitted = held + len(frame) <= ADMISSION_ITEMS
+        decisions.append((decision, held, len(frame), admitted))
+        if admitted:
+            items += frame
+            tag += 1
+    reference_takes(items, ready)
+    return items, decisions
+
+
+class RoomBench(Bench):
+    """Ready held low from reset until the last datagram's decision, with one
+    take at a cycle given relative to that decision."""
+
+    def __init__(self, dut, seed, probe, take):
+        super().__init__(dut, seed)
+        self.probe = probe
+        self.take = take
+        self.decision = None
+        self.release = None
+        self.event_cycles = {EVENT_ADMIT_DROP: [], EVENT_ADMITTED: []}
+
+        # ready low until the probe's /S/ sets the release
+        self.stalled = set(range(1, ROOM_FILL_CYCLES))
+
+    def ready(self, cycle):
+        if cycle >= self.release:
+            return True
+        return self.take is not None and cycle == self.decision + self.take
+
+    def watch_xgmii(self, cycle, data, control):
+        super().watch_xgmii(cycle, data, control)
+
+        # decision cycle of the probe, from its frame geometry
+        if self.decision is None and len(self.arrivals) > self.probe:
+            arrival = self.arrivals[self.probe]
+            result = rx_check(arrival.frame, self.config)
+            assert result.drop is None, "setup: the probe datagram fails its checks"
+            self.decision = arrival.cycle_of(result.payload_at - 1)
+            self.release = self.decision + ROOM_RELEASE_AFTER
+            self.stalled = {stalled for stalled in range(1, self.release)
+                            if not self.ready(stalled)}
+
+        # event pulse cycles, logged against the decision
+        event = int(self.dut.rx_csr_event.value)
+        for bit, cycles in self.event_cycles.items():
+            if (event >> bit) & 1:
+                cycles.append(cycle)
+
+
+async def room_case(dut, seed, fill, probe, take=None):
+    """Fill the FIFO with the fill datagrams behind a stall, offer the probe
+    datagram, and compare admission and items with the reference."""
+    bench = RoomBench(dut, seed, len(fill), take)
+    await bench.start()
+    bench.send_datagrams(len(fill) + 1, lengths=fill + [probe])
+    await bench.idle()
+    count = None
+    while count != len(bench.items):
+        count = len(bench.items)
+        await ClockCycles(dut.clk, ROOM_DRAIN_CYCLES)
+
+    expected, decisions = reference_admission(bench.arrivals, bench.config, bench.ready)
+    decision, held, own, admitted = decisions[-1]
+    assert decision == bench.decision, "setup: decision cycle"
+    assert own == datagram_items(probe), "setup: probe item count"
+    assert all(entry[3] for entry in decisions[:-1]), "setup: a fill datagram was dropped"
+    arriving = [item for item in expected if decision - 1 <= item.due <= decision + 1
+                and item.datagram < len(fill)]
+    assert not arriving, "setup: a fill item arrives next to the decision"
+    dut._log.info("probe decision in cycle %d: %d items held in the cycle before, %d own, "
+                  "%s by the reference, event 6 in %s, event 7 in %s", decision, held, own,
+                  "admitted" if admitted else "dropped",
+                  [cycle - decision for cycle in bench.event_cycles[EVENT_ADMIT_DROP]],
+                  [cycle - decision for cycle in bench.event_cycles[EVENT_ADMITTED]])
+
+    verdict = "admitted" if bench.events[EVENT_ADMITTED] > len(fill) else "dropped"
+    assert bench.events[EVENT_ADMIT_DROP] == int(not admitted) and \
+        bench.events[EVENT_ADMITTED] == len(fill) + int(admitted), \
+        f"probe of {own} items after {held} held: {verdict} (events 6 and 7 counted " \
+        f"{bench.events[EVENT_ADMIT_DROP]} and {bench.events[EVENT_ADMITTED]}), expected " \
+        f"{'admitted' if admitted else 'dropped'}"
+    previous = None
+    for index, (want, got) in enumerate(zip(expected, bench.items)):
+        assert want.fields() == got.fields(), \
+            f"item {index} (datagram {want.datagram}): expected {want}, seen {got}"
+        presented = want.due if previous is None else max(want.due, previous + 1)
+        assert (got.presented, got.taken) == (presented, want.taken), \
+            f"item {index} ({want}) presented and taken in cycles {got.presented} and " \
+            f"{got.taken}, expected {presented} and {want.taken}"
+        previous = want.taken
+    assert len(bench.items) == len(expected), \
+        f"{len(bench.items)} items, expected {len(expected)}"
+    return held + own, admitted
+
+
+FILL_LONG = UDP_PAYLOAD
+FILL_326 = 1104
+FILL_327 = 1105
+
+
+@cocotb.test()
+async def test_admission_room_exact(dut):
+    """326 items held and a probe of 186 items fill the FIFO to 512."""
+    total, admitted = await room_case(dut, 61, [FILL_LONG, FILL_326], UDP_PAYLOAD)
+    assert (total, admitted) == (512, True), "setup: room case"
+
+
+@cocotb.test()
+async def test_admission_room_one_over(dut):
+    """327 items held and a probe of 186 items are one item too many."""
+    total, admitted = await room_case(dut, 62, [FILL_LONG, FILL_327], UDP_PAYLOAD)
+    assert (total, admitted) == (513, False), "setup: room case"
+
+
+@cocotb.test()
+async def test_admission_room_one_over_short_item(dut):
+    """A probe whose last data item holds one byte counts that item."""
+    total, admitted = await room_case(dut, 63, [FILL_LONG, FILL_326], UDP_PAYLOAD + 1)
+    assert (total, admitted) == (513, False), "setup: room case"
+
+
+@cocotb.test()
+async def test_admission_room_take_in_decision_cycle(dut):
+    """327 items held and an item taken in the decision cycle: that item
+    still counts, so the probe is dropped."""
+    total, admitted = await room_case(dut, 64, [FILL_LONG, FILL_327], UDP_PAYLOAD, take=0)
+    assert (total, admitted) == (513, False), "setup: room case"
+
+
+@cocotb.test()
+async def test_admission_room_take_before_decision(dut):
+    """327 items arrive and one is taken in the cycle before the decision, so
+    326 are held in that cycle and the probe fits exactly."""
+    total, admitted = await room_case(dut, 65, [FILL_LONG, FILL_327], UDP_PAYLOAD, take=-1)
+    assert (total, admitted) == (512, True), "setup: room case"
+
+
+@cocotb.test()
+async def test_admission_room_take_at_start_cycle(dut):
+    """327 items held and an item taken in the unstalled cycle of the start
+    item, after the decision, so the probe is dropped."""
+    total, admitted = await room_case(dut, 66, [FILL_LONG, FILL_327], UDP_PAYLOAD, take=1)
+    assert (total, admitted) == (513, False), "setup: room case"
