@@ -1416,6 +1416,116 @@ printed by ``make test`` (top.test_review_cases) on commit 3d78b39.
      - Triggers moved 15 cycles in the stalled datagram and 9 and 2 in the
        next two, against 12 and at most 7 and 2
 
+12.6 Framer lag by cause
+------------------------
+
+``top.test_stall_lag`` holds the message framer back by each cause that the
+Interface Specification names and measures how far the later decisions and
+triggers move. Six maximum-size datagrams of 32-byte messages at line rate
+are sent twice. The second time the cause acts inside one datagram, after its
+first 12 messages, and the first time the same bytes arrive without it. A
+burst cause is replaced in the first run by one unknown-type message of the
+same length. Each cause is run with the datagram started in lane 0 (the
+second datagram) and in lane 4 (the third). Every cause except the held
+trigger is run again with ``m_axis_tready`` low for 240 cycles from the start
+of that datagram.
+
+The causes are listed in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Cause
+   * - ``test_lag_record_rate``
+     - 24 messages of one unknown-type byte, three bytes each on the wire,
+       so a word holds more message starts than the framer makes records
+   * - ``test_lag_contexts``
+     - 16 messages of 13 bytes with a key, eight one-byte fields and eight
+       constants, which hold the message contexts while they are evaluated
+       and also raise counter 14
+   * - ``test_lag_landing_beats``
+     - 10 messages of 16 bytes with 24 constants, a key and seven one-byte
+       fields, which need four landing beats each
+   * - ``test_lag_map_edit``
+     - Map edits during the datagram: a key of the traffic mapped again
+       unchanged, and a fresh key mapped and removed
+   * - ``test_lag_held_trigger``
+     - ``m_axis_tready`` low for 240 cycles, so one trigger is held and later
+       offers find the output busy
+
+The expected shifts follow section 4.5 of the Interface Specification, with
+counter 15 of the run as the only figure taken from the design. Counters 14
+and 15 are sampled during the run to place their rises. Decision cycles are
+read from the decision log and trigger cycles at the stream port. These rules
+are checked:
+
+* Messages ahead of the burst keep their cycles, except one whose last item
+  is also the first item of the burst, which may move by up to the stall.
+* Every stall cycle is counted inside the datagram with the cause.
+* Messages behind the burst move by at least the stall cycles of counter 15
+  once the sampled counter has stopped rising before their first item is
+  taken. The messages in between may move by up to that figure.
+* A message behind a burst that lands features may move further, by up to
+  four cycles for each burst message, because the profile places at most
+  four records of the driving features on one comparator lane and records
+  wait in their lane (Interface Specification, section 6.2). A message whose
+  landings meet a rise of counter 14 may move further by the rise of that
+  counter in the run.
+* In each later datagram every message moves by exactly the items still held
+  at its start item. The testbench computes them from the unstalled cycles of
+  section 4.5, with one item leaving in every cycle between the last data
+  item and the next start item that carries no item.
+* A map edit and a held trigger count no stall cycle and move no decision.
+  A trigger may come later behind a map edit, because its lookup can wait.
+* With ``m_axis_tready`` low, counter 15 and every decision cycle equal those
+  of the run with ``tready`` high, and the triggers sent plus the suppressed
+  offers equal the offers the model gives.
+
+Every run must admit all six datagrams, and every log record must carry the
+fields and full score of the reference model. The table gives the figures
+printed by ``dv/run_tests.py --only top --module test_stall_lag``, the runner
+of ``make test``, on commit 3eb96cd. Counter 15 and the shifts behind the
+burst were the same at both start lanes and with ``tready`` low, and every
+later datagram moved by exactly the computed lag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 15 45
+
+   * - Test
+     - Counter 15
+     - Counter 14
+     - Decisions behind the burst
+   * - ``test_lag_record_rate``
+     - 23
+     - 0
+     - 23 cycles, then 17, 11 and 4 (lane 0) or 17, 10 and 4 (lane 4)
+   * - ``test_lag_contexts``
+     - 24
+     - 20
+     - 34 cycles falling to 28, then 18, 12 and 5 (lane 0) or 18, 11 and 5
+       (lane 4)
+   * - ``test_lag_landing_beats``
+     - 15
+     - 0
+     - 19 cycles falling to 15, then 9 and 3 (lane 0) or 9 and 2 (lane 4)
+   * - ``test_lag_map_edit``
+     - 0
+     - 0
+     - None moved, six edits during the runs
+   * - ``test_lag_held_trigger``
+     - 0
+     - 0
+     - None moved, 49 and 50 offers suppressed as output busy
+
+Behind the context and landing-beat bursts the decisions moved up to 10 and 4
+cycles more than counter 15, and the excess fell by one cycle every four
+messages. No counter shows these cycles, so the delay cannot be derived from
+counters 14 and 15 alone. The gap is listed in ``dv/known_issues.txt`` as
+``spec::stall_shift_lane_wait``.
+
 13. Receive checks at their limits
 ==================================
 
