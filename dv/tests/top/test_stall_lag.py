@@ -412,12 +412,12 @@ async def lag_pair(tb, host, profile, cause, cause_at, seq, problems, figures):
         else:
             assert stalls > 0, f"setup: {label}: the burst did not stall the payload stream"
 
-        # every stall cycle falls inside the datagram with the cause
-
         # Every burst message lands each driving feature once, and the
         # profile puts at most LANE_RECORDS records of them on one lane.
         lane_work = LANE_RECORDS * len(layout.burst) if cause in LANDING_CAUSES else 0
         expected, last_stall, lag_by = expected_shifts(layout, caused, stalls, lane_work)
+
+        # every stall cycle falls inside the datagram with the cause
         timing = caused.timings[cause_at]
         limit = end_cycle(timing, caused.lengths[cause_at]) + stalls + 8
         if last_stall is not None and not timing.start_cycle <= last_stall <= limit:
@@ -467,8 +467,8 @@ async def lag_pair(tb, host, profile, cause, cause_at, seq, problems, figures):
             stall_cycles=stalls, back_pressure=caused.delta[BACK_PRESSURE],
             back_pressure_plain=plain.delta[BACK_PRESSURE],
             stall_from=relative(rises(caused.samples, 1)),
-            back_pressure_from=relative(rises(caused.samples, 2)), lag_by_datagram=",".join(str(lag_by.get(index, 0))
-                                                            for index in range(DATAGRAMS)),
+            back_pressure_from=relative(rises(caused.samples, 2)),
+            lag_by_datagram=",".join(str(lag_by.get(index, 0)) for index in range(DATAGRAMS)),
             decision_shifts=";".join(",".join(map(str, values)) for values in by_datagram),
             trigger_shift_max=max(triggers.values(), default=0),
             beyond_stall=max((shift - stalls for place, shift in decisions.items()
