@@ -1389,9 +1389,12 @@ messages twice, and the second time a burst of 7-byte messages of an unknown
 type stalls the payload stream inside the third datagram. Every trigger behind
 the stall in its datagram must move by the stall cycles of counter 15, and
 each frame boundary after it must take at least five cycles off the delay
-(Interface Specification, section 4.5). All three tests fail and are listed in
-``dv/known_issues.txt`` under their test names. The table gives the figures
-printed by ``make test`` (top.test_review_cases) on commit 3d78b39.
+(Interface Specification, section 4.5). ``test_derived_beat_behind_next_fields``
+fails and is listed in ``dv/known_issues.txt``. The two stall tests pass since
+ofg_msg takes no item while its framer is two words behind, so counter 15
+counts the framer's lag. The table gives the figures printed by ``make test``
+(top.test_review_cases), on commit 3d78b39 for the first test and on commit
+1601219 for the stall tests.
 
 .. list-table::
    :header-rows: 1
@@ -1407,14 +1410,13 @@ printed by ``make test`` (top.test_review_cases) on commit 3d78b39.
      - Worst latency 17 cycles against 16
    * - ``test_stall_delay_short_stall``
      - 128 trees of depth 4 on landed fields and a constant. Twelve short
-       messages, which stalled the payload stream for 5 cycles
-     - Triggers moved 8 cycles in the stalled datagram and 2 in the next,
-       against 5 and none
+       messages, which hold the framer back
+     - Counter 15 counts 8 stall cycles, and triggers moved 8 cycles in the
+       stalled datagram and 2 in the next
    * - ``test_stall_delay_long_stall``
-     - The same profile. Forty short messages, which stalled the payload
-       stream for 12 cycles
-     - Triggers moved 15 cycles in the stalled datagram and 9 and 2 in the
-       next two, against 12 and at most 7 and 2
+     - The same profile. Forty short messages, which hold the framer back
+     - Counter 15 counts 15 stall cycles, and triggers moved 15 cycles in
+       the stalled datagram and 9 and 2 in the next two
 
 12.6 Framer lag by cause
 ------------------------
