@@ -399,7 +399,7 @@ bind ofg_top ofg_cover u_cover (
     .fsb_msg_alloc_ctx      (fsb_msg_alloc_ctx),
     .msg_fsb_alloc_frame    (msg_fsb_alloc_frame),
     .msg_fsb_alloc_flags    (msg_fsb_alloc_flags),
-    .msg_fsb_ann_valid      (u_fsb.msg_fsb_ann_valid),
+    .msg_fsb_ann_valid      (msg_fsb_ann_rx ? u_fsb.ann_rx_any : u_fsb.ann_now_any),
     .fsb_msg_ann_ready      (fsb_msg_ann_ready),
     .msg_fsb_end_valid      (msg_fsb_end_valid),
     .msg_fsb_end_ctx        (msg_fsb_end_ctx),
