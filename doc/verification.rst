@@ -725,11 +725,10 @@ were written and not yet freed.
 7. Results
 ==========
 
-The figures in the table were measured by ``make coverage`` inside a
-clean-clone run of ``.ci/run`` on commit 8822073, over every suite (467
-tests, of which the nine latency tests listed as known issues failed) on
-Verilator 5.052. Every unit meets 90 % of lines and branches, and all 52
-cover points were hit.
+The figures in the table were measured by ``make coverage`` on commit
+a649e6f, over every suite (523 tests, of which the twelve tests listed as
+known issues failed) on Verilator 5.052. Every unit meets 90 % of lines and
+branches, and all 52 cover points were hit.
 
 .. list-table::
    :header-rows: 1
@@ -738,11 +737,11 @@ cover points were hit.
      - Lines
      - Branches
    * - acc
-     - 100.0 % (140 of 140)
-     - 100.0 % (171 of 171)
+     - 100.0 % (145 of 145)
+     - 100.0 % (177 of 177)
    * - cmp
-     - 99.4 % (306 of 308)
-     - 99.1 % (340 of 343)
+     - 99.4 % (307 of 309)
+     - 99.1 % (342 of 345)
    * - common
      - 100.0 % (20 of 20)
      - 100.0 % (19 of 19)
@@ -750,8 +749,8 @@ cover points were hit.
      - 100.0 % (301 of 301)
      - 100.0 % (135 of 135)
    * - fsb
-     - 98.6 % (364 of 369)
-     - 98.6 % (144 of 146)
+     - 98.8 % (397 of 402)
+     - 98.8 % (161 of 163)
    * - include
      - 100.0 % (6 of 6)
      - 100.0 % (6 of 6)
@@ -765,11 +764,11 @@ cover points were hit.
      - 99.9 % (744 of 745)
      - 99.7 % (304 of 305)
    * - msg
-     - 98.7 % (782 of 792)
-     - 96.7 % (326 of 337)
+     - 99.1 % (791 of 798)
+     - 97.7 % (339 of 347)
    * - rx
-     - 100.0 % (330 of 330)
-     - 99.8 % (411 of 412)
+     - 100.0 % (332 of 332)
+     - 99.8 % (413 of 414)
    * - trg
      - 97.9 % (137 of 140)
      - 97.7 % (168 of 172)

@@ -69,7 +69,7 @@ Plan, section 12.1, describes.
 | Swap safety | 1,000 commits under full load, no message under mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages, every trigger's epoch and score from the model under its bank, no datagram dropped, in 3 min 51 s | 8822073 | `make swap` (top.test_swap_safety) |
 | Exactness | every score bit-exact against the model | bit-exact for all four shapes, and the model's scores equal those of onnxruntime's tree-ensemble regressor | 8822073 | `make test` (top.test_eval_scores, top.test_smoke, model.test_onnx) |
 | Regulation | at most σ + ρt triggers in any t cycles over the regulator sweep | every σ from 1 to 16 at both rates, in the group and the global sweep, within its bound, with `tready` free and held low about a third of the cycles | f9642ac | `make test` (top.test_regulators) |
-| Coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every unit met over 467 tests, lines 97.9% (trg) to 100%, branches 96.7% (msg) to 100%, 52 of 52 cover points of the Verification Plan, section 6 (Cover points) | 8822073 | `make coverage` |
+| Coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every unit met over 523 tests, lines 97.9% (trg) to 100%, branches 97.7% (msg and trg) to 100%, 52 of 52 cover points of the Verification Plan, section 6 (Cover points) | a649e6f | `make coverage` |
 | Formal | one epoch per message, early decisions that agree with the full score and at most σ + ρt triggers at two trees of depth 2, and at small sizes ordering, exclusive ownership, nothing lost or duplicated and progress within a bound | 19 passed, 17 of them unbounded, and the carry-save tree complete at 4 operands and level by level at its full 32 operands of 22 bits with no wrap of its sum. They cover order and no loss or duplication in three FIFOs and the command queue, bank and context ownership, a log record at the FIFO head within two cycles, no trigger or confirm newly presented during a halt on ofg_trg at full size, and the wraps of the statistics counters, the epoch and the 64-bit cycle count read as CYCLE_LO then CYCLE_HI | 4b97523 | `make formal` |
 | Mutants | 30 one-line faults, half in control logic, every survivor caught or proved equivalent, at most two waived | 30 rows, all passed and none waived. 16 are in control and 14 in data, because a row redrawn for a removed data line came out as control. M31 is proved equivalent by eqy (not run in CI) and M37 by the proof fsb_mapped | 8822073 | `make mutants` |
 | Lint and elaboration | Verilator -Wall and slang with every waiver given a reason, no unintended latch, loop, undriven or multiply driven net | passed | 8822073 | `make lint`, `make elab` |
