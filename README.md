@@ -102,7 +102,7 @@ on every port. The figures are given in the table.
 | ofg_ist | full | 3d78b39 | 3d78b39 | 60,557 | 0 | 0 | −8.2 / +29.1 ps | +125.1 / +18.1 ps | missed WC setup at one output after two attempts (pnr::ofg_ist) | 8822073 missed WC setup by 2.0 ps at the same output |
 | ofg_fsb | full | c6d0c8a | c6d0c8a | | | | −649.7 ps after clock-tree synthesis | | stopped in global routing (pnr::ofg_fsb) | 03edd11 stopped at −651.4 ps after global routing, 456b5d0 missed, RTL changed since |
 | ofg_cmp | `GROUPS 1 LANES 4` | c6d0c8a | c6d0c8a | 36,717 | 0 | 0 | +17.6 / +29.8 ps | +168.3 / +22.7 ps | pass | 9e4ce64 stopped in detailed routing |
-| ofg_acc | full | 9404cdd | 9404cdd | 21,834 | 0 | 0 | +13.6 / +53.4 ps | +151.7 / +33.6 ps | pass | 97868bf, RTL changed since |
+| ofg_acc | full | c6d0c8a | c6d0c8a | 22,683 | 0 | 0 | +22.0 / +54.6 ps | +140.1 / +21.8 ps | pass | 9404cdd passed, RTL changed since |
 | ofg_trg | full | 04c83a6 | 04c83a6 | 34,271 | 0 | 0 | +1.8 / +72.2 ps | +106.1 / +19.8 ps | pass | ea63772 |
 | ofg_log | full | 85db333 | 85db333 | 6,451 | 0 | 0 | +76.8 / +18.8 ps | +170.6 / +17.6 ps | pass | 42f2b00, RTL changed since |
 | ofg_mdl | full | e3d2f7b | e3d2f7b | 48,521 | 0 | 0 | +20.1 / +47.4 ps | +115.0 / +27.3 ps | pass | 3317cb2, RTL changed since |
