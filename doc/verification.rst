@@ -1723,12 +1723,12 @@ The targets outside CI are release checks and long runs.
      - The OpenROAD flow unit by unit, selected by ``PNR_UNITS``,
        ``OFG_PARAMS`` and ``NUM_CORES``
      - OpenROAD-flow-scripts, and per unit from 4.6 GB and 7 minutes
-       (ofg_log, commit 85db333) to 23.2 GB with swap and 108 minutes
-       (ofg_ist, commit 8822073), as the Implementation Notes, section 2.3,
+       (ofg_log, commit 85db333) to 23.0 GB with swap and 129 minutes
+       (ofg_ist, commit 3d78b39), as the Implementation Notes, section 2.3,
        give them
    * - ``make gls``
      - No
      - Unit netlist reset checks and ``top.test_smoke`` at gate level
-     - The ``make synth`` tools, Icarus 13 and Verilator, and 5.4 GB for the
-       smoke build, 47 minutes in all beside a layout and a full-design
-       synthesis (commit e3d2f7b)
+     - The ``make synth`` tools, Icarus 13 and Verilator, and 5.7 GB for the
+       smoke build, 55 minutes in all beside a layout, a CI run and a
+       coverage run (commit 5c20404)

@@ -77,7 +77,7 @@ Plan, section 12.1, describes.
 | CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | clean clone with an empty HOME, 617 passed, 0 failed (14 failing tests listed as known issues) in 3,392 s beside a layout, with test ending at 2,188 s, so both aims were missed. The CI run of commit 2065f71 took 1,489 s in all | f9642ac | `make ci` |
 | Synthesis | the full-size design synthesized and timed at 390.625 MHz | 2,836,204 cells and 280 macros, no negative setup slack, worst +279.8 ps inside a unit and +357.1 ps between units, hold +5.3 ps before layout | e3d2f7b | `make synth` |
 | Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | ofg_cmp, ofg_acc, ofg_trg, ofg_log, ofg_mdl and ofg_csr pass against the per-net port budgets, ofg_rx passed on RTL changed since, see the layout table, ofg_ist misses WC setup by 8.2 ps at one output after two attempts, ofg_msg misses WC setup by 11.5 ps on its current RTL (166.1 ps before the change of its late-input logic), and ofg_fsb misses WC setup by 649.7 ps after clock-tree synthesis in its third attempt, at its wide outputs to ofg_cmp, so the target is missed | per unit | `make pnr` |
-| Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | all ten unit reset checks passed (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passed with nine unit netlists and ofg_cmp as RTL; the full netlist has not been simulated (gls::cmp_full_size) | e3d2f7b | `make gls` |
+| Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | all ten unit reset checks passed (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passed with nine unit netlists and ofg_cmp as RTL; the full netlist has not been simulated (gls::cmp_full_size) | 5c20404, 55 min beside a layout, a CI run and a coverage run | `make gls` |
 
 Synthesis with the figures of every unit, the layout settings and gate-level
 simulation are described in the Implementation Notes, sections 1 (Synthesis),
