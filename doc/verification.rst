@@ -726,9 +726,9 @@ were written and not yet freed.
 ==========
 
 The figures in the table were measured by ``make coverage`` in the
-clean-clone CI run of commit 1161ac7, over every suite (523 tests, of which the twelve tests listed as
-known issues failed) on Verilator 5.052. Every unit meets 90 % of lines and
-branches, and all 52 cover points were hit.
+clean-clone CI run of commit 1161ac7, over every suite (523 tests, of which
+the twelve tests listed as known issues failed) on Verilator 5.052. Every
+unit meets 90 % of lines and branches, and all 52 cover points were hit.
 
 .. list-table::
    :header-rows: 1
