@@ -76,7 +76,7 @@ Plan, section 12.1, describes.
 | Bank protocol models | each model within five minutes, what it leaves out stated | four models pass, the largest 3,470,816 states in 166 s, their checks and omissions in the Interface Specification, section 11.5 (Protocol check) | b4472b2 | `make model` |
 | CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | clean clone with an empty HOME, 638 passed, 0 failed (12 failing tests listed as known issues) in 3,359 s beside a layout and a gate-level run, with test ending at 1,932 s, so both aims were missed there. The CI run of commit 2065f71 took 1,489 s in all | 1161ac7 | `make ci` |
 | Synthesis | the full-size design synthesized and timed at 390.625 MHz | 2,836,204 cells and 280 macros, no negative setup slack, worst +279.8 ps inside a unit and +357.1 ps between units, hold +5.3 ps before layout | e3d2f7b | `make synth` |
-| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | ofg_cmp, ofg_acc, ofg_trg, ofg_log, ofg_mdl and ofg_csr pass against the per-net port budgets, ofg_rx passed on RTL changed since, see the layout table, ofg_ist misses WC setup by 8.2 ps at one output after two attempts, ofg_msg misses WC setup by 12.9 ps on its current RTL behind the late rx_msg_bytes (11.5 and 166.1 ps in two earlier attempts), and ofg_fsb misses WC setup by 649.7 ps after clock-tree synthesis in its third attempt, at its wide outputs to ofg_cmp, so the target is missed | per unit | `make pnr` |
+| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | ofg_cmp, ofg_acc, ofg_trg, ofg_log, ofg_mdl and ofg_csr pass against the per-net port budgets, ofg_rx misses WC setup by 29.3 ps at rx_msg_valid on its current RTL, ofg_ist misses WC setup by 8.2 ps at one output after two attempts, ofg_msg misses WC setup by 12.9 ps on its current RTL behind the late rx_msg_bytes (11.5 and 166.1 ps in two earlier attempts), and ofg_fsb misses WC setup by 649.7 ps after clock-tree synthesis in its third attempt, at its wide outputs to ofg_cmp, so the target is missed | per unit | `make pnr` |
 | Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | all ten unit reset checks passed (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passed with nine unit netlists and ofg_cmp as RTL; the full netlist has not been simulated (gls::cmp_full_size) | 5c20404, 55 min beside a layout, a CI run and a coverage run | `make gls` |
 
 Synthesis with the figures of every unit, the layout settings and gate-level
@@ -97,7 +97,7 @@ on every port. The figures are given in the table.
 
 | Unit | Size | Laid out on | Budgets | Cells | Unrouted nets | Router DRC | Setup / hold WC | Setup / hold BC | Result | Earlier layout |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| ofg_rx | full | 1b4b1b1 | b368d2f | 7,759 | 0 | 0 | +11.4 / +20.9 ps | +161.7 / +18.8 ps | pass, RTL changed since | 4e2b4e9, RTL changed since |
+| ofg_rx | full | 5257cbf | c6d0c8a | 7,775 | 0 | 0 | −29.3 / +29.0 ps | +157.4 / +17.0 ps | missed WC setup at rx_msg_valid (pnr::ofg_rx) | 1b4b1b1 passed, RTL changed since |
 | ofg_msg | `LANDINGS 1 TYPES 2` | c6d0c8a | c6d0c8a | 47,951 | 0 | 0 | −12.9 / +38.0 ps | +78.9 / +23.5 ps | missed WC setup (pnr::ofg_msg) | e50b64d missed WC setup by 11.5 ps, 2065f71 by 166.1 ps, RTL changed since |
 | ofg_ist | full | 3d78b39 | 3d78b39 | 60,557 | 0 | 0 | −8.2 / +29.1 ps | +125.1 / +18.1 ps | missed WC setup at one output after two attempts (pnr::ofg_ist) | 8822073 missed WC setup by 2.0 ps at the same output |
 | ofg_fsb | full | c6d0c8a | c6d0c8a | | | | −649.7 ps after clock-tree synthesis | | stopped in global routing (pnr::ofg_fsb) | 03edd11 stopped at −651.4 ps after global routing, 456b5d0 missed, RTL changed since |
