@@ -97,7 +97,7 @@ on every port. The figures are given in the table.
 
 | Unit | Size | Laid out on | Budgets | Cells | Unrouted nets | Router DRC | Setup / hold WC | Setup / hold BC | Result | Earlier layout |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| ofg_rx | full | 5257cbf | c6d0c8a | 7,775 | 0 | 0 | −29.3 / +29.0 ps | +157.4 / +17.0 ps | missed WC setup at rx_msg_valid (pnr::ofg_rx) | 1b4b1b1 passed, RTL changed since |
+| ofg_rx | full | c6d0c8a | c6d0c8a | 7,775 | 0 | 0 | −29.3 / +29.0 ps | +157.4 / +17.0 ps | missed WC setup at rx_msg_valid (pnr::ofg_rx) | 1b4b1b1 passed, RTL changed since |
 | ofg_msg | `LANDINGS 1 TYPES 2` | c6d0c8a | c6d0c8a | 47,951 | 0 | 0 | −12.9 / +38.0 ps | +78.9 / +23.5 ps | missed WC setup (pnr::ofg_msg) | e50b64d missed WC setup by 11.5 ps, 2065f71 by 166.1 ps, RTL changed since |
 | ofg_ist | full | 3d78b39 | 3d78b39 | 60,557 | 0 | 0 | −8.2 / +29.1 ps | +125.1 / +18.1 ps | missed WC setup at one output after two attempts (pnr::ofg_ist) | 8822073 missed WC setup by 2.0 ps at the same output |
 | ofg_fsb | full | c6d0c8a | c6d0c8a | | | | −649.7 ps after clock-tree synthesis | | stopped in global routing (pnr::ofg_fsb) | 03edd11 stopped at −651.4 ps after global routing, 456b5d0 missed, RTL changed since |
