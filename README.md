@@ -76,7 +76,7 @@ Plan, section 12.1, describes.
 | Bank protocol models | each model within five minutes, what it leaves out stated | four models pass, the largest 3,470,816 states in 166 s, their checks and omissions in the Interface Specification, section 11.5 (Protocol check) | b4472b2 | `make model` |
 | CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | clean clone with an empty HOME, 638 passed, 0 failed (12 failing tests listed as known issues) in 3,359 s beside a layout and a gate-level run, with test ending at 1,932 s, so both aims were missed there. The CI run of commit 2065f71 took 1,489 s in all | 1161ac7 | `make ci` |
 | Synthesis | the full-size design synthesized and timed at 390.625 MHz | 2,836,204 cells and 280 macros, no negative setup slack, worst +279.8 ps inside a unit and +357.1 ps between units, hold +5.3 ps before layout | e3d2f7b | `make synth` |
-| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | ofg_cmp and ofg_acc pass against the current per-net port budgets, ofg_log, ofg_mdl and ofg_csr passed against earlier tables, ofg_trg misses WC setup by 3.2 ps against the current table (+1.8 ps against its earlier one), ofg_rx misses WC setup by 29.3 ps at rx_msg_valid on its current RTL, ofg_ist misses WC setup by 8.2 ps at one output after two attempts, ofg_msg misses WC setup by 12.9 ps on its current RTL behind the late rx_msg_bytes (11.5 and 166.1 ps in two earlier attempts), and ofg_fsb misses WC setup by 649.7 ps after clock-tree synthesis in its third attempt, at its wide outputs to ofg_cmp, so the target is missed | per unit | `make pnr` |
+| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | ofg_cmp, ofg_acc and ofg_log pass against the current per-net port budgets, ofg_mdl and ofg_csr passed against earlier tables, ofg_trg misses WC setup by 3.2 ps against the current table (+1.8 ps against its earlier one), ofg_rx misses WC setup by 29.3 ps at rx_msg_valid on its current RTL, ofg_ist misses WC setup by 8.2 ps at one output after two attempts, ofg_msg misses WC setup by 12.9 ps on its current RTL behind the late rx_msg_bytes (11.5 and 166.1 ps in two earlier attempts), and ofg_fsb misses WC setup by 649.7 ps after clock-tree synthesis in its third attempt, at its wide outputs to ofg_cmp, so the target is missed | per unit | `make pnr` |
 | Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | all ten unit reset checks passed (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passed with nine unit netlists and ofg_cmp as RTL; the full netlist has not been simulated (gls::cmp_full_size) | 5c20404, 55 min beside a layout, a CI run and a coverage run | `make gls` |
 
 Synthesis with the figures of every unit, the layout settings and gate-level
@@ -88,8 +88,8 @@ simulation are described in the Implementation Notes, sections 1 (Synthesis),
 Every unit is laid out alone by `make pnr PNR_UNITS=<unit>` from one config
 and one SDC, ofg_msg and ofg_cmp at the reduced sizes of the Size column. WC
 is the slow corner and BC the fast corner. The Budgets column names the
-commit of the port budget table a layout was timed against. ofg_log, ofg_mdl
-and ofg_csr were laid out against earlier tables, and their layouts are no
+commit of the port budget table a layout was timed against. ofg_mdl and
+ofg_csr were laid out against earlier tables, and their layouts are no
 longer kept, so `PNR_RETIME=1 make pnr` cannot time them against the current
 table (commit c6d0c8a). The last column names earlier layouts, which no longer
 count.
@@ -103,7 +103,7 @@ count.
 | ofg_cmp | `GROUPS 1 LANES 4` | c6d0c8a | c6d0c8a | 36,717 | 0 | 0 | +17.6 / +29.8 ps | +168.3 / +22.7 ps | pass | 9e4ce64 stopped in detailed routing |
 | ofg_acc | full | c6d0c8a | c6d0c8a | 22,683 | 0 | 0 | +22.0 / +54.6 ps | +140.1 / +21.8 ps | pass | 9404cdd passed, RTL changed since |
 | ofg_trg | full | 5257cbf | c6d0c8a | 34,271 | 0 | 0 | −3.2 / +69.0 ps | +109.5 / +22.3 ps | missed WC setup (pnr::ofg_trg) | 04c83a6 passed against the table of that commit (+1.8 ps) |
-| ofg_log | full | 85db333 | 85db333 | 6,451 | 0 | 0 | +76.8 / +18.8 ps | +170.6 / +17.6 ps | pass | 42f2b00, RTL changed since |
+| ofg_log | full | ee435db | c6d0c8a | 6,451 | 0 | 0 | +76.8 / +18.8 ps | +170.6 / +17.6 ps | pass | 85db333 passed with the same figures |
 | ofg_mdl | full | e3d2f7b | e3d2f7b | 48,521 | 0 | 0 | +20.1 / +47.4 ps | +115.0 / +27.3 ps | pass | 3317cb2, RTL changed since |
 | ofg_csr | full | b4e15b4 | b368d2f | 39,607 | 0 | 0 | +68.3 / +39.1 ps | +153.0 / +21.1 ps | pass | 94ad3db, RTL changed since |
 
