@@ -1722,8 +1722,8 @@ The targets outside CI are release checks and long runs.
      - No
      - The OpenROAD flow unit by unit, selected by ``PNR_UNITS``,
        ``OFG_PARAMS`` and ``NUM_CORES``
-     - OpenROAD-flow-scripts, and per unit from 4.6 GB and 7 minutes
-       (ofg_log, commit 85db333) to 23.0 GB with swap and 129 minutes
+     - OpenROAD-flow-scripts, and per unit from 4.8 GB and 9 minutes
+       (ofg_log, commit ee435db) to 23.0 GB with swap and 129 minutes
        (ofg_ist, commit 3d78b39), as the Implementation Notes, section 2.3,
        give them
    * - ``make gls``
