@@ -730,9 +730,9 @@ leaves of all trees. The profile holds a buy threshold B and a sell threshold
 S, with S < B. The decision on the score is buy when score ≥ B, sell when
 score ≤ S, and none otherwise. A message that is aborted before it is decided,
 of unknown type or without an active bank gets decision none. A message with
-no active bank or of unknown type is decided none six cycles after the framer
+no active bank or of unknown type is decided none five cycles after the framer
 takes the data item that holds its type byte (section 4.5). A message refused
-by a length or template check of section 4.2 is decided none eight cycles
+by a length or template check of section 4.2 is decided none seven cycles
 after that item is taken, whatever the size of its template. Both hold when
 no other decision waits, and neither decision waits for the later bytes of
 the message.
