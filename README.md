@@ -41,47 +41,46 @@ one 390.625 MHz clock and targets ASAP7.
 - A 128-bit decision record per message, written in message order to a host
   ring, with records dropped and counted when the ring is full.
 
-The comparator node records are flops in the lanes, not banked SRAM as the
-requirements ask, because every record a landing covers is compared in the
-next cycle and every record is therefore read in every cycle.
+The comparator node records are held in flops in the lanes instead of the
+banked SRAM of the requirements, because a landing compares every record it
+covers in the next cycle, so every record is read in every cycle.
 
 The documents in `doc/` are the Interface Specification, Microarchitecture,
 Verification Plan, Implementation Notes and Design Review Findings. Software
-sees the block through `sw/ofg_regs.h`.
+sees the block through the register header `sw/ofg_regs.h`.
 
 ## 2. Running the tests
 
-The one test command is `make ci`, which `.ci/run` calls. The run ends with a
-line `N passed, N failed`. Every make target is listed with what it runs and
-needs in the Verification Plan, section 14.
+The one test command is `make ci`, which `.ci/run` calls on a clean clone.
+It ends with a line `N passed, N failed`. The other make targets, with what
+they run and need, are listed in the Verification Plan, section 14.
 
 ## 3. Measured results
 
-The table gives every target of the requirements, measured on Verilator
-5.052 with the bound checkers on. Latency is counted as the Verification
-Plan, section 12.1, describes.
+Every target of the requirements is given in the table, measured on
+Verilator 5.052 with the bound checkers on. Latency is counted as in the
+Verification Plan, section 12.1.
 
 | Target | Requirement | Measured | Commit | Make target |
 | --- | --- | --- | --- | --- |
-| Latency, up to 32 trees | 16 cycles, when no feature drives more than 512 nodes | missed at the node limit: worst 19 cycles on 16 and 32 trees for isolated messages and 20 on 32 trees for 32- to 60-byte messages back to back, and 18 isolated and 19 back to back on 32 trees when four derived features of 504 nodes follow a key in the type byte's data item; messages shorter than 32 bytes back to back miss further, 86 cycles on 16 trees with payload stalls | 3d78b39 | `make test` (top.test_latency_limit, top.test_latency, top.test_latency_short) |
-| Latency, 64 or 128 trees | 20 cycles, when no feature drives more than 512 nodes | missed at the node limit: worst 21 cycles on 128 trees for isolated messages, and 23 on 128 trees and 21 on 64 trees for 32- to 60-byte messages back to back; messages shorter than 32 bytes back to back miss further, 28 cycles on 128 trees | 3d78b39 | `make test` (top.test_latency_limit, top.test_latency, top.test_latency_short) |
-| Throughput | full line rate of 32-byte messages in maximum-size datagrams under the largest profile, no drops | 4.55 to 4.56 cycles per message decided against 4.58 arriving, no datagram dropped, all four line-rate profiles | 1161ac7 | `make test` (top.test_throughput) |
-| Swap safety | 1,000 commits under full load, no message under mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages, every trigger's epoch and score from the model under its bank, no datagram dropped, in 3 min 51 s | 8822073 | `make swap` (top.test_swap_safety) |
-| Exactness | every score bit-exact against the model | bit-exact for all four shapes, and the model's scores equal those of onnxruntime's tree-ensemble regressor | 1161ac7 | `make test` (top.test_eval_scores, top.test_smoke, model.test_onnx) |
-| Regulation | at most σ + ρt triggers in any t cycles over the regulator sweep | every σ from 1 to 16 at both rates, in the group and the global sweep, within its bound, with `tready` free and held low about a third of the cycles | f9642ac | `make test` (top.test_regulators) |
-| Coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | every unit met over 523 tests, lines 97.9% (trg) to 100%, branches 97.7% (msg and trg) to 100%, 52 of 52 cover points of the Verification Plan, section 6 (Cover points) | 1161ac7 | `make coverage` |
-| Formal | one epoch per message, early decisions that agree with the full score and at most σ + ρt triggers at two trees of depth 2, and at small sizes ordering, exclusive ownership, nothing lost or duplicated and progress within a bound | 19 passed, 17 of them unbounded, and the carry-save tree complete at 4 operands and level by level at its full 32 operands of 22 bits with no wrap of its sum. They cover order and no loss or duplication in three FIFOs and the command queue, bank and context ownership, a log record at the FIFO head within two cycles, no trigger or confirm newly presented during a halt on ofg_trg at full size, and the wraps of the statistics counters, the epoch and the 64-bit cycle count read as CYCLE_LO then CYCLE_HI | 1161ac7 | `make formal` |
-| Mutants | 30 one-line faults, half in control logic, every survivor caught or proved equivalent, at most two waived | 30 rows, all passed and none waived. 16 are in control and 14 in data, because a row redrawn for a removed data line came out as control. M31 is proved equivalent by eqy (not run in CI) and M37 by the proof fsb_mapped | 1161ac7 | `make mutants` |
-| Lint and elaboration | Verilator -Wall and slang with every waiver given a reason, no unintended latch, loop, undriven or multiply driven net | passed | 1161ac7 | `make lint`, `make elab` |
-| Bank protocol models | each model within five minutes, what it leaves out stated | four models pass, the largest 3,470,816 states in 166 s, their checks and omissions in the Interface Specification, section 11.5 (Protocol check) | b4472b2 | `make model` |
-| CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | clean clone with an empty HOME, 638 passed, 0 failed (12 failing tests listed as known issues) in 3,359 s beside a layout and a gate-level run, with test ending at 1,932 s, so both aims were missed there. The CI run of commit 2065f71 took 1,489 s in all | 1161ac7 | `make ci` |
-| Synthesis | the full-size design synthesized and timed at 390.625 MHz | 2,836,204 cells and 280 macros, no negative setup slack, worst +279.8 ps inside a unit and +357.1 ps between units, hold +5.3 ps before layout | e3d2f7b | `make synth` |
-| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | ofg_cmp, ofg_acc and ofg_log pass against the current per-net port budgets, ofg_mdl and ofg_csr passed against earlier tables, ofg_trg misses WC setup by 3.2 ps against the current table (+1.8 ps against its earlier one), ofg_rx misses WC setup by 29.3 ps at rx_msg_valid on its current RTL, ofg_ist misses WC setup by 8.2 ps at one output after two attempts, ofg_msg misses WC setup by 12.9 ps on its current RTL behind the late rx_msg_bytes (11.5 and 166.1 ps in two earlier attempts), and ofg_fsb misses WC setup by 649.7 ps after clock-tree synthesis in its third attempt, at its wide outputs to ofg_cmp, so the target is missed | per unit | `make pnr` |
-| Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | all ten unit reset checks passed (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passed with nine unit netlists and ofg_cmp as RTL; the full netlist has not been simulated (gls::cmp_full_size) | 5c20404, 55 min beside a layout, a CI run and a coverage run | `make gls` |
+| Latency, up to 32 trees | 16 cycles, when no feature drives more than 512 nodes | Missed at the node limit. The worst is 19 cycles on 16 and 32 trees for isolated messages and 20 on 32 trees for 32- to 60-byte messages back to back, and 18 isolated and 19 back to back on 32 trees when four derived features of 504 nodes follow a key in the type byte's data item. Messages shorter than 32 bytes back to back take up to 86 cycles on 16 trees with payload stalls | 3d78b39 | `make test` (top.test_latency_limit, top.test_latency, top.test_latency_short) |
+| Latency, 64 or 128 trees | 20 cycles, when no feature drives more than 512 nodes | Missed at the node limit. The worst is 21 cycles on 128 trees for isolated messages, and 23 on 128 trees and 21 on 64 trees for 32- to 60-byte messages back to back. Messages shorter than 32 bytes back to back take up to 28 cycles on 128 trees | 3d78b39 | `make test` (top.test_latency_limit, top.test_latency, top.test_latency_short) |
+| Throughput | full line rate of 32-byte messages in maximum-size datagrams under the largest profile, no drops | 4.55 to 4.56 cycles per message decided against 4.58 arriving, with no datagram dropped, on all four line-rate profiles | 1161ac7 | `make test` (top.test_throughput) |
+| Swap safety | 1,000 commits under full load, no message under mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages in 3 min 51 s, with every trigger's epoch and score equal to the model's under its bank and no datagram dropped | 8822073 | `make swap` (top.test_swap_safety) |
+| Exactness | every score bit-exact against the model | Bit-exact for all four shapes. The model's scores equal those of onnxruntime's tree-ensemble regressor | 1161ac7 | `make test` (top.test_eval_scores, top.test_smoke, model.test_onnx) |
+| Regulation | at most σ + ρt triggers in any t cycles over the regulator sweep | Every σ from 1 to 16 at both rates within its bound, in the group and the global sweep, with `tready` free and with it held low about a third of the cycles | f9642ac | `make test` (top.test_regulators) |
+| Coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | Met by every unit over 523 tests, with lines from 97.9% (trg) to 100%, branches from 97.7% (msg and trg) to 100%, and 52 of 52 cover points of the Verification Plan, section 6 | 1161ac7 | `make coverage` |
+| Formal | one epoch per message, early decisions that agree with the full score and at most σ + ρt triggers at two trees of depth 2, and at small sizes ordering, exclusive ownership, nothing lost or duplicated and progress within a bound | 19 passed, 17 of them unbounded. The carry-save tree is proved complete at 4 operands and level by level at its full 32 operands of 22 bits, with no wrap of its sum. The proofs cover order and no loss or duplication in three FIFOs and the command queue, bank and context ownership, a log record at the FIFO head within two cycles, no trigger or confirm newly presented during a halt on ofg_trg at full size, and the wraps of the statistics counters, the epoch and the 64-bit cycle count read as CYCLE_LO then CYCLE_HI | 1161ac7 | `make formal` |
+| Mutants | 30 one-line faults, half in control logic, every survivor caught or proved equivalent, at most two waived | 30 rows, all passed and none waived. 16 are in control and 14 in data, because a row redrawn for a removed data line came out as control. M31 is proved equivalent by eqy, which CI does not run, and M37 by the proof fsb_mapped | 1161ac7 | `make mutants` |
+| Lint and elaboration | Verilator -Wall and slang with every waiver given a reason, no unintended latch, loop, undriven or multiply driven net | Passed | 1161ac7 | `make lint`, `make elab` |
+| Bank protocol models | each model within five minutes, what it leaves out stated | Four models pass, the largest with 3,470,816 states in 166 s. Their checks and omissions are given in the Interface Specification, section 11.5 | b4472b2 | `make model` |
+| CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | 638 passed and 0 failed, with 12 failing tests listed as known issues, on a clean clone with an empty HOME. The run took 3,359 s beside a layout and a gate-level run, and test ended at 1,932 s, so both aims were missed. The CI run of commit 2065f71 took 1,489 s in all | 1161ac7 | `make ci` |
+| Synthesis | the full-size design synthesized and timed at 390.625 MHz | 2,836,204 cells and 280 macros with no negative setup slack. The worst setup slack is +279.8 ps inside a unit and +357.1 ps between units, and hold is +5.3 ps before layout | e3d2f7b | `make synth` |
+| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | Missed. ofg_cmp, ofg_acc and ofg_log pass against the current per-net port budgets, and ofg_mdl and ofg_csr passed against earlier tables. ofg_trg, ofg_rx, ofg_ist and ofg_msg miss WC setup by 3.2, 29.3, 8.2 and 12.9 ps, and ofg_fsb by 649.7 ps after clock-tree synthesis at its wide outputs to ofg_cmp. Section 4 gives the figures of every unit | Per unit | `make pnr` |
+| Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | All ten unit reset checks passed (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passed with nine unit netlists and ofg_cmp as RTL, in 55 min beside a layout, a CI run and a coverage run. The full netlist has not been simulated (gls::cmp_full_size) | 5c20404 | `make gls` |
 
-Synthesis with the figures of every unit, the layout settings and gate-level
-simulation are described in the Implementation Notes, sections 1 (Synthesis),
-2 (Layout) and 3 (Gate-level simulation).
+The synthesis figures of every unit, the layout settings and the gate-level
+runs are given in the Implementation Notes, sections 1, 2 and 3.
 
 ## 4. Layout
 
@@ -111,10 +110,8 @@ count.
 
 This is a pre-release with every feature of the requirements built. It
 becomes release 1.0 when every unit has passed `make pnr` against the per-net
-port budgets of `syn/pnr/port_budgets.tcl`, or has its miss listed in
-`dv/known_issues.txt` after two attempts. The latency target is missed at the
-node limit. Two nets between units leave their receiver less than 480 ps of
-the cycle, and it registers them before any logic (`pnr::port_budget_chains`).
+port budgets of `syn/pnr/port_budgets.tcl`, or has its miss listed as a known
+issue after two attempts.
 
 Failing tests, missed targets and open limits are listed with a reason each
 in `dv/known_issues.txt`, and none of them is a data corruption or a hang. A
