@@ -76,10 +76,11 @@ check, with the values the specification gives at their limits.
 
 An audit module takes the rules of a range of sections of the Interface
 Specification one by one and checks those that the other modules reach only
-in part. The audit modules, and ``top.test_lane_order``, which checks the
-lane order of the Interface Specification, section 6.2, at the ports, are listed in the table. The rules of
-those sections that no test reaches are listed in ``dv/known_issues.txt``
-under ``audit::``.
+in part. The audit modules are listed in the table, with
+``top.test_lane_order``, which checks the lane order of the Interface
+Specification, section 6.2, at the ports. A rule of those sections that no
+test reaches is listed as a known issue under ``audit::``, and none is listed
+now.
 
 .. list-table::
    :header-rows: 1
@@ -312,8 +313,6 @@ a derived beat or an update (Interface Specification, section 5.1). In
 05b893b, messages short enough to bring a key in every cycle held the status
 of a move for 187 and 386 cycles after the command, and at the pace of
 32-byte messages the status came 13 cycles after the command in both rounds.
-The ist move and edit tests gave the same command-to-status times with the
-wait for owed beats and updates as without it.
 
 The bound of 40 cycles for a move at the pace of 32-byte messages is derived
 in the Interface Specification, section 5.1, from the per-message map reads
@@ -461,11 +460,11 @@ KNOWN or FAIL line for every unit and every cover point and ends with
 again here. The uncovered lines of every file are written to
 ``build/coverage/report/gaps.txt``.
 
-The cost of the instrumentation was measured outside the make targets, on
-seven top-level tests run side by side on plain and coverage builds.
-Simulator CPU time rose by 23 % to 73 % per test and by 35 % in all. The
-figure first appeared in commit 492def8, and the seven tests, the commit they
-ran on and the command were not recorded.
+On seven top-level tests run side by side on plain and coverage builds,
+outside the make targets, the instrumentation raised simulator CPU time by
+23 % to 73 % per test and by 35 % in all. The figure was added in commit
+492def8, and the seven tests, the commit they ran on and the command were not
+recorded.
 
 6. Cover points
 ===============
@@ -634,8 +633,8 @@ points in the table.
      - A log record is dropped for a full record FIFO
      - ``top.test_cover_host::test_log_fifo_full``
 
-The four points hit only by the ``test_cover_*`` modules needed stimulus that
-the earlier tests never gave: more buys in one frame than the table holds
+The four points hit only by the ``test_cover_*`` modules need stimulus of
+their own: more buys in one frame than the table holds
 (short messages, 80 to a frame), a halt doorbell staged one register write
 ahead and swept over the frame end, a memory model that takes 16 read
 addresses while it holds its read data, and a held log write channel.
@@ -643,8 +642,7 @@ addresses while it holds its read data, and a held log write channel.
 6.4 Unit behaviours
 -------------------
 
-The points of one unit's own behaviour are declared in its bound checker, so
-the unit testbench reaches them as well as the top level. They cover the frame
+The points of one unit's own behaviour (section 5.1) cover the frame
 ends and the datagram check order of the receive path, the wait of an
 ``inst_map`` behind messages on its slot, the trigger that waits behind a held
 confirm or cancel and the log ring indices (Interface Specification, sections
@@ -924,7 +922,7 @@ proofs of commit 4b97523 in 46 s two at a time. ``csr_order`` took 11 s,
 6 s to 8 s, ``acc_csa_full`` 7 s, ``rx_fifo`` 5 s, ``csr_stats`` and
 ``trg_halt`` 4 s and each remaining proof 3 s or less. The command and slot
 properties are split because as one job they took 154 s at a load of 8 to 10
-on the tree of commit 378998e, a run that no make target recorded.
+on commit 378998e, in a run outside the make targets.
 
 The wrap proofs ``csr_stats``, ``csr_cycle`` and ``mdl_wrap`` compare ofg_csr
 and ofg_mdl with a reference that the harness keeps, and their properties are
