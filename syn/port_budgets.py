@@ -49,6 +49,11 @@ RESET = 1280
 # Ports of the block itself, shared with the logic outside it
 EXTERNAL_IN = 768
 EXTERNAL_OUT = 768
+# A bus of more than this many bits leaves its driver over a long stretch of
+# die edge, through wire and buffers that unit synthesis does not see. Its
+# receiver keeps what its own netlist needs after the port, and the driver
+# gets the rest of the cycle.
+WIDE = 512
 
 UNITS = ["ofg_rx", "ofg_msg", "ofg_ist", "ofg_fsb", "ofg_cmp", "ofg_acc",
          "ofg_trg", "ofg_log", "ofg_mdl", "ofg_csr"]
@@ -134,6 +139,60 @@ while {{[gets $channel line] >= 0}} {{
 }}
 close $channel
 """
+
+
+NEED_SCRIPT = """
+set lib_dir {lib_dir}
+foreach lib [concat [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*] {macro_libs}] {{
+  read_liberty $lib
+}}
+read_verilog {netlist}
+link_design {unit}
+create_clock -name clk -period {period} [get_ports clk]
+create_clock -name launch -period {period}
+set inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay 0 -clock launch $inputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+array unset ports_by_name
+foreach port_object [all_inputs] {{
+  lappend ports_by_name([regsub {{\\[.*}} [get_name $port_object] ""]) $port_object
+}}
+foreach name {{{names}}} {{
+  if {{![info exists ports_by_name($name)]}} {{
+    continue
+  }}
+  set ends [find_timing_paths -from $ports_by_name($name) -path_delay max]
+  if {{[llength $ends] == 0}} {{
+    continue
+  }}
+  puts "need $name [format %.1f [expr {{{period} - [get_property [lindex $ends 0] slack]}}]]"
+}}
+"""
+
+
+def needs(unit, work, names):
+    """Returns {input port: ps} from the port to the unit's flops and macros.
+
+    Outputs carry no delay here, so paths that pass through to an output port
+    are not counted. The unit's netlist must already be in work.
+    """
+    platform = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow")) / "platforms"
+    lib_dir = platform / "asap7/lib/NLDM"
+    netlist = work / unit / f"{unit}.v"
+    if not names:
+        return {}
+    script = work / f"{unit}.need.tcl"
+    script.write_text(NEED_SCRIPT.format(
+        lib_dir=lib_dir, period=PERIOD, unit=unit, netlist=netlist, names=" ".join(names),
+        macro_libs=" ".join(str(lib_dir / f"{m}.lib") for m in MACROS)))
+    out = subprocess.run(["sta", "-no_init", "-exit", str(script)], capture_output=True,
+                         text=True, env=dict(os.environ, TMPDIR="/tmp"))
+    result = {}
+    for line in out.stdout.splitlines():
+        fields = line.split()
+        if len(fields) == 3 and fields[0] == "need":
+            result[fields[1]] = float(fields[2])
+    return result
 
 
 def timed(unit, work, reach):
@@ -273,7 +332,22 @@ def top_wiring():
 # ============================================================================
 # Budgets
 # ============================================================================
-def budgets(classes, wiring, top_inputs, top_outputs):
+def wide_nets(netlists, wiring):
+    """Returns {net: bits} for nets between units wider than WIDE."""
+    result = {}
+    for unit, ports in wiring.items():
+        if unit not in netlists:
+            continue
+        for port, net in ports.items():
+            info = netlists[unit]["ports"].get(port)
+            if net and info and info["direction"] == "output" and len(info["bits"]) > WIDE:
+                result[net] = len(info["bits"])
+    return result
+
+
+def budgets(classes, wiring, top_inputs, top_outputs, wide=None, need=None):
+    wide = wide or {}
+    need = need or {}
     drivers = {}
     for unit, ports in wiring.items():
         if unit not in classes:
@@ -310,9 +384,23 @@ def budgets(classes, wiring, top_inputs, top_outputs):
                 continue
             latest = max(latest, start + delay * MARGIN + PORT)
         latest = int(-(-latest // GRID) * GRID)
+        if net in wide_keep:
+            latest = max(latest, PERIOD - wide_keep[net] - ROUTE)
         arrival[net] = latest
         net_budget[net] = latest + ROUTE
         return net_budget[net]
+
+    # Receivers of a wide bus keep their own need, unless the bus passes
+    # through one of them to another unit
+    wide_keep = {}
+    for net in wide:
+        loads = [(unit, port) for unit, ports in wiring.items() if unit in classes
+                 for port, wired in ports.items() if wired == net and port not in classes[unit]]
+        through = any(port in sources for unit, port in loads
+                      for sources in classes[unit].values())
+        if loads and not through:
+            keep = max(need.get((unit, port), 0) * MARGIN + PORT for unit, port in loads)
+            wide_keep[net] = max(RECEIVER_MIN, int(-(-keep // GRID) * GRID))
 
     def describe(unit, port):
         paths = classes[unit][port]
@@ -341,7 +429,10 @@ def budgets(classes, wiring, top_inputs, top_outputs):
                     problems.append(f"{unit}.{port} reaches its receivers at {budget} ps")
             else:
                 budget = solve(net) if net in drivers or net in net_budget else EXTERNAL_IN
-                rows.append((unit, port, "input", budget, "reset" if port == "rst_n" else "-"))
+                kind = "reset" if port == "rst_n" else "-"
+                if net in wide_keep:
+                    kind = f"wide/{wide[net]},need/{need.get((unit, port), 0):.0f}"
+                rows.append((unit, port, "input", budget, kind))
     return rows, problems
 
 
@@ -389,8 +480,21 @@ def main():
     if args.classes:
         Path(args.classes).write_text(json.dumps(classes, indent=1, sort_keys=True))
 
+    wiring = top_wiring()
+    wide = wide_nets(netlists, wiring)
+    receivers = {}
+    for unit, ports in wiring.items():
+        if unit in classes:
+            for port, net in ports.items():
+                if net in wide and port not in classes[unit]:
+                    receivers.setdefault(unit, []).append(port)
+    need = {}
+    for unit, names in receivers.items():
+        for port, ps in needs(unit, work, names).items():
+            need[(unit, port)] = ps
+
     ins, outs = top_ports()
-    rows, problems = budgets(classes, top_wiring(), ins, outs)
+    rows, problems = budgets(classes, wiring, ins, outs, wide, need)
     write_table(rows, Path(args.out))
     for problem in problems:
         print(f"port_budgets: {problem}", file=sys.stderr)

@@ -175,8 +175,8 @@ set ofg_port_budgets {
   ofg_fsb  fsb_cmp_push_bank            output  2320 flop/156
   ofg_fsb  fsb_cmp_push_cny             output  2240 flop/216
   ofg_fsb  fsb_cmp_push_ctx             output  2320 flop/156
-  ofg_fsb  fsb_cmp_push_len             output  2160 flop/277
-  ofg_fsb  fsb_cmp_push_start           output  2240 flop/218
+  ofg_fsb  fsb_cmp_push_len             output   920 flop/277
+  ofg_fsb  fsb_cmp_push_start           output   800 flop/218
   ofg_fsb  fsb_cmp_push_valid           output  2320 flop/156
   ofg_fsb  fsb_ctx_alloc_bank           output  2320 flop/156
   ofg_fsb  fsb_ctx_alloc_ctx            output  2240 flop/222
@@ -292,8 +292,8 @@ set ofg_port_budgets {
   ofg_cmp  fsb_cmp_push_bank            input    560 -
   ofg_cmp  fsb_cmp_push_cny             input    640 -
   ofg_cmp  fsb_cmp_push_ctx             input    560 -
-  ofg_cmp  fsb_cmp_push_len             input    720 -
-  ofg_cmp  fsb_cmp_push_start           input    640 -
+  ofg_cmp  fsb_cmp_push_len             input   1960 wide/2048,need/450
+  ofg_cmp  fsb_cmp_push_start           input   2080 wide/1792,need/245
   ofg_cmp  fsb_cmp_push_valid           input    560 -
   ofg_cmp  fsb_ctx_alloc_bank           input    560 -
   ofg_cmp  fsb_ctx_alloc_ctx            input    640 -
