@@ -23,6 +23,7 @@ from tbx_host import SlowReads, engine_light, first_switch, open_groups
 from tbx_profiles import key_entry, make_profile, tiny_types
 from test_canary_stop import vectors_for
 from test_log import LogHost
+from test_spec_admission import CycleProbe
 from test_spec_audit_output import strobed_write
 
 OKAY, SLVERR = 0, 2
@@ -281,9 +282,10 @@ UNUSED_CODE = 0x7C
 RESET_WALK = 4096
 
 # cycles from the framer taking the type byte's data item to the decision
-LAG_NO_MODEL = 6
-LAG_UNKNOWN  = 6
-LAG_REFUSED  = 8
+# (Interface Specification, section 6.3)
+LAG_NO_MODEL = 5
+LAG_UNKNOWN  = 5
+LAG_REFUSED  = 7
 
 
 def refusal_profile(seed):
@@ -302,14 +304,20 @@ def refusal_profile(seed):
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def test_refusal_decided_at_type_byte(dut):
-    """A message without an active bank, of unknown type or refused by a
-    length check is decided none a fixed number of cycles after the framer
-    takes the data item that holds its type byte, in both start lanes, also
-    when the failing entry is the 32nd of its template."""
+    """A message without an active bank or of unknown type is decided none
+    five cycles after the framer takes the data item that holds its type
+    byte, and one refused by a length check seven cycles after, in both
+    start lanes, also when the failing entry is the 32nd of its template."""
     tb = Testbench(dut, seed=9506, watchdog=300_000)
+    probe = CycleProbe(tb)
     await tb.start()
     log = LogHost(tb, 0x7_7000_0000, 64)
     await log.start()
+
+    # Record cycles are placed from the address handshake of a CYCLE_LO read.
+    # LogHost.cycle_offset is taken when the read returns, a cycle later.
+    edge_of = await probe.calibrate()
+
     profile = refusal_profile(9506)
     assert len(profile.types[2].entries) == 32, "setup: template 2"
     feed = tb.model.feed
@@ -362,7 +370,7 @@ async def test_refusal_decided_at_type_byte(dut):
         item = (message.body_at + feed.type_offset) // 8
         closing = len(PREAMBLE) + result.payload_at + 8 * item + 7
         taken = timing.start_cycle + (timing.lane + closing) // 8 + 1
-        decided = (record.cycle - log.cycle_offset) & CYCLE_MASK
+        decided = edge_of(record.cycle)
         tb.log.info("%s, lane %d: decided %d cycles after its type byte's item", case,
                     timing.lane, decided - taken)
         if record.decision != p.OFG_DEC_NONE or decided - taken != lag:
