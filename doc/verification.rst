@@ -1648,7 +1648,143 @@ outcomes come from the reference model. The tests are listed in the table.
        random header lengths, body lengths, overruns, short bodies and cuts
      - Counter 10 and every trigger and cancel against the model
 
-14. Make targets
+14. Pipelined unit boundaries
+=============================
+
+``top.test_retime_edges`` holds the port behaviour at three places where
+the logic of a unit is pipelined for timing: receive admission and the payload
+FIFO bypass of ofg_rx toward ofg_msg, the regulator group select and the
+trigger output register of ofg_trg, and the framing walk and byte counts of
+ofg_msg. Every expected decision, record, log record and counter comes from
+the reference model.
+
+The trigger tests use a template of a type byte and a key under a profile
+that buys at every score. Every node of the profile tests a delivered
+feature, so each message holds the 512 comparator lanes for about four
+cycles, and offers come three to five cycles apart. No test here offers
+decisions in consecutive cycles. Where
+the outcome depends on cycles, the trigger unit model of the reference model
+is stepped through every cycle of the run. Each buy is offered in the decision
+cycle of its log record (Interface Specification, section 7.2), because its
+key lands ahead of the derived features that its decision waits for, and
+``m_axis_tready`` is taken as sampled at the port. The triggers and their
+handshake cycles must equal those of the model. Each datagram is drained
+before the next, so no confirm shares the output stage with a trigger.
+
+The receive tests compare the trigger latency of every message with that of
+the same frame sent alone from the same start lane, which section 4.5 of the
+Interface Specification fixes once no item is held. Behind a stall of N
+cycles (counter 15), which bounds the items held, every frame boundary drains
+at least five items, so every datagram from the ceil(N / 5)-th behind the
+stalled one must match.
+
+The tests are listed in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``test_every_group_in_turn``
+     - Seven-byte messages, one per group: groups 0 to 63 in one datagram,
+       which fills the 64-entry outstanding-trigger table, groups 63 and 0
+       alternating in a frame with a bad FCS, then groups 63 to 0
+     - A trigger and a confirm or cancel for every message, counters 16 to
+       23
+   * - ``test_groups_with_tready_toggling``
+     - The same datagrams with ``m_axis_tready`` low in runs of one to six
+       cycles
+     - Triggers and handshake cycles against the trigger unit model,
+       counters 16 and 21
+   * - ``test_one_token_next_to_none``
+     - Groups filled to 0, 1 and 2 tokens in turn at ρ = 0, group 63 at one,
+       then one buy per group in three rounds
+     - A trigger exactly where the group holds a token, counters 16 and 19
+   * - ``test_reg_set_between_triggers``
+     - Twelve rounds of twelve buys on a group of six tokens at ρ = 0, with a
+       staged ``reg_set`` to σ of 1, 2, 3 or 8 rung after one to three
+       triggers and a delay of zero to three cycles
+     - Handshakes up to the effect cycle of section 7.1 draw on the old
+       bucket, and exactly min(σ, tokens left) leave after it
+   * - ``test_global_meets_group``
+     - Isolated buys with the global bucket at 5 tokens and groups at 3 and
+       4, then bursts whose group rates add up to more than the global rate,
+       with ``m_axis_tready`` toggling
+     - Counters 16, 19 and 20 and every trigger against the buckets, the
+       bursts against the trigger unit model, and the window bound of
+       section 7.1
+   * - ``test_bypass_idle_every_end_lane``
+     - Frames sent alone from lanes 0 and 4, with ``/T/`` in every lane
+     - Every trigger and log record, counters 6 and 15 unchanged
+   * - ``test_framer_stalled_from_empty``
+     - 16 seven-byte messages from an empty FIFO, then 24 short datagrams
+       back to back
+     - The latency rule above, no trigger earlier than alone, no datagram
+       dropped
+   * - ``test_back_to_back_minimum_frames``
+     - 48 frames of 64 bytes back to back, then 48 frames of 64 to 71 bytes
+     - Every trigger at the latency of the frame sent alone, counters 0, 7
+       and 13 once per frame, counters 6 and 15 unchanged
+   * - ``test_lengths_at_every_start_byte``
+     - Messages of 1 to 40 bytes with the length prefix at every byte of a
+       data item, behind fillers of 16 to 23 bytes, on templates of 14 bytes,
+       from lanes 0 and 4 in turn
+     - Every trigger and log record, ABORT below the template length
+   * - ``test_datagram_boundaries``
+     - Datagrams back to back for header lengths 8 to 15, the messages ending
+       at every byte of a data item and followed by nothing, one prefix
+       byte, a prefix whose body runs past the payload or a zero prefix, one
+       key on both sides of every boundary
+     - Every trigger and log record, counters 6 and 7
+
+The table gives the seconds per test and the figures printed by
+``dv/run_tests.py --only top --module test_retime_edges --jobs 2``, the runner
+of ``make test``, on the RTL of commit 1e36425. Every test passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 12 53
+
+   * - Test
+     - Seconds
+     - Figures
+   * - ``test_every_group_in_turn``
+     - 13.2
+     - 176 triggers, 48 cancels
+   * - ``test_groups_with_tready_toggling``
+     - 16.1
+     - 176 offers, 155 triggers, 21 output busy
+   * - ``test_one_token_next_to_none``
+     - 14.5
+     - 128 offers, 64 triggers, 64 without a group token
+   * - ``test_reg_set_between_triggers``
+     - 19.4
+     - 65 triggers, a handshake in the effect cycle in three rounds
+   * - ``test_global_meets_group``
+     - 14.3
+     - 144 burst offers, 103 triggers, 28 without a group token, 1 without
+       the global token, 12 output busy
+   * - ``test_bypass_idle_every_end_lane``
+     - 10.7
+     - 16 frames, worst trigger latency 15 cycles
+   * - ``test_framer_stalled_from_empty``
+     - 9.8
+     - Counter 15 at 32, so riders from the seventh on are checked. The six
+       ahead of them had trigger latencies of 59, 50, 42, 33, 24 and 18
+       cycles
+   * - ``test_back_to_back_minimum_frames``
+     - 7.8
+     - 96 frames, the shortest start-to-start period 10 cycles
+   * - ``test_lengths_at_every_start_byte``
+     - 9.1
+     - 600 messages in 10 datagrams, 104 refused, 285 triggers
+   * - ``test_datagram_boundaries``
+     - 8.0
+     - 64 datagrams, 192 messages
+
+15. Make targets
 ================
 
 ``make ci`` is the one test command of the project. ``.ci/run`` installs make,

@@ -53,7 +53,7 @@ sees the block through the register header `sw/ofg_regs.h`.
 
 The one test command is `make ci`, which `.ci/run` calls on a clean clone.
 It ends with a line `N passed, N failed`. The other make targets, with what
-they run and need, are listed in the Verification Plan, section 14.
+they run and need, are listed in the Verification Plan, section 15.
 
 ## 3. Measured results
 
