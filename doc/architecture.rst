@@ -68,10 +68,15 @@ the destination checks. A datagram is admitted when the FIFO occupancy plus its
 items (a start item, one data item per 8 payload bytes and an end item) is at
 most 512. The FIFO is 512 words of 80 bits behind a two-entry output register
 stage. An empty FIFO passes an arriving item straight to msg in the cycle it is
-formed. The start item therefore settles late, and the destination port is
-compared with a copy of UDP_PORT registered in rx rather than with the
-register in ofg_csr. An item goes into the output registers when the RAM part is empty, so a
-non-empty FIFO adds no cycle beyond the items already waiting. The RAM read is
+formed, so every term that selects the item is registered one cycle ahead.
+The XGMII lanes are decoded before the input register. The UDP length and
+destination port are compared with the word entering the input register, and
+the admission is formed from these compares and from the next state of the
+header checks and of the FIFO room. The next data item and its byte count for
+each lane in which the frame can end are registered in the same way, and the
+end lane of the arriving word only selects one of them. An item goes into the
+output registers when the RAM part is empty, so a non-empty FIFO adds no cycle
+beyond the items already waiting. The RAM read is
 issued while fewer than two items are in the registers or in flight, which
 keeps one item per cycle flowing out of a backlog.
 

@@ -56,16 +56,40 @@ module ofg_rx (
   // ==========================================================================
   // Input register
   // ==========================================================================
-  reg [ 63:0] rxd_q;
-  reg [  7:0] rxc_q;
-  reg [63:16] prev_q;
-  reg [ 47:0] tod_q;
+  // The lanes are decoded ahead of the register, where the XGMII inputs
+  // leave most of the cycle, because the frame end selects the byte count of
+  // the items that leave through the FIFO bypass.
+  reg  [ 63:0] rxd_q;
+  reg  [  7:0] rxc_q;
+  reg  [63:16] prev_q;
+  reg  [ 47:0] tod_q;
+  reg  [  7:0] lane_term_q;
+  reg          start_low_q;
+  reg          start_high_q;
+
+  wire [  7:0] in_term;
+  wire [  7:0] in_stop;
+  wire [  7:0] in_first;
+  genvar gl;
+  generate
+    for (gl = 0; gl < 8; gl = gl + 1) begin : g_lane
+      assign in_term[gl] = xgmii_rxc[gl] & (xgmii_rxd[8*gl+:8] == XG_TERM);
+      assign in_stop[gl] = xgmii_rxc[gl] & (xgmii_rxd[8*gl+:8] != XG_ERROR);
+    end
+  endgenerate
+  assign in_first = in_stop & ~(in_stop - 8'd1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rxc_q <= 8'h00;
+      rxc_q        <= 8'h00;
+      lane_term_q  <= 8'h00;
+      start_low_q  <= 1'b0;
+      start_high_q <= 1'b0;
     end else begin
-      rxc_q <= xgmii_rxc;
+      rxc_q        <= xgmii_rxc;
+      lane_term_q  <= in_term;
+      start_low_q  <= xgmii_rxc[0] & (xgmii_rxd[7:0] == XG_START);
+      start_high_q <= xgmii_rxc[4] & (xgmii_rxd[39:32] == XG_START);
     end
   end
 
@@ -78,47 +102,42 @@ module ofg_rx (
   // ==========================================================================
   // Control decode
   // ==========================================================================
-  reg               busy_q;
-  reg               high_q;
-  reg  [WORD_W-1:0] word_q;
-  reg  [       7:0] half_index_q;
-  reg               preamble_ok_q;
-  reg               error_q;
-  reg  [      47:0] tod_start_q;
+  reg                  busy_q;
+  reg                  high_q;
+  reg     [WORD_W-1:0] word_q;
+  reg     [       7:0] half_index_q;
+  reg                  preamble_ok_q;
+  reg                  error_q;
+  reg     [      47:0] tod_start_q;
 
-  wire [       7:0] lane_term;
-  wire [       7:0] lane_stop;
-  genvar gl;
-  generate
-    for (gl = 0; gl < 8; gl = gl + 1) begin : g_lane
-      assign lane_term[gl] = rxc_q[gl] & (rxd_q[8*gl+:8] == XG_TERM);
-      assign lane_stop[gl] = rxc_q[gl] & (rxd_q[8*gl+:8] != XG_ERROR);
-    end
-  endgenerate
+  reg     [       7:0] term_lanes_q;
+  reg     [       7:0] term_first_q;
+  wire    [       7:0] lane_term = lane_term_q;
 
   // The frame ends at its first control character other than /E/, which is
   // /T/ for a good frame. The error check looks only for /T/, so a frame that
   // ends on another character also counts as an error character.
-  wire    [7:0] term_lanes = busy_q ? lane_stop : 8'h00;
-  wire    [7:0] term_char_lanes = busy_q ? lane_term : 8'h00;
-  wire          term_now = |term_lanes;
-  reg     [2:0] term_lane;
-  reg     [7:0] before_term;
-  integer       l;
+  wire    [       7:0] term_lanes = term_lanes_q;
+  wire    [       7:0] term_char_lanes = busy_q ? lane_term : 8'h00;
+  wire    [       7:0] term_first = term_first_q;
+  wire                 term_now = |term_lanes;
+  reg     [       2:0] term_lane;
+  reg     [       7:0] before_term;
+  integer              l;
 
   always @* begin
     term_lane   = 3'd0;
     before_term = 8'h00;
-    for (l = 7; l >= 0; l = l - 1) begin
-      if (term_lanes[l]) term_lane = l[2:0];
+    for (l = 0; l < 8; l = l + 1) begin
+      if (term_first[l]) term_lane = term_lane | l[2:0];
     end
     for (l = 0; l < 8; l = l + 1) begin
       before_term[l] = ~|(term_char_lanes & ~(8'hFE << l));
     end
   end
 
-  wire start_low = rxc_q[0] & (rxd_q[7:0] == XG_START);
-  wire start_high_lane = rxc_q[4] & (rxd_q[39:32] == XG_START);
+  wire start_low = start_low_q;
+  wire start_high_lane = start_high_q;
   // A /S/ inside a frame ends that frame, at or before its own lane, and
   // starts the next one.
   wire start_now = start_low | start_high_lane;
@@ -136,6 +155,23 @@ module ofg_rx (
   wire [7:0] data_lanes = (sfd_word) ? 8'hF0 : 8'hFF;
   wire error_now = busy_q & |(rxc_q & data_lanes & before_term);
 
+  // next frame state
+  wire busy_d = start_now | (busy_q & ~term_now);
+  reg preamble_ok_d;
+  reg [7:0] half_index_d;
+
+  always @* begin
+    preamble_ok_d = preamble_ok_q;
+    half_index_d  = half_index_q;
+    if (start_now) begin
+      preamble_ok_d = start_high ? preamble_high : preamble_low;
+      half_index_d  = start_high ? 8'd1 : 8'd2;
+    end else if (busy_q) begin
+      preamble_ok_d = preamble_now;
+      if (half_index_q < 8'hFD) half_index_d = half_index_q + 8'd2;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q        <= 1'b0;
@@ -144,19 +180,22 @@ module ofg_rx (
       half_index_q  <= 8'd0;
       preamble_ok_q <= 1'b0;
       error_q       <= 1'b0;
-    end else if (start_now) begin
-      busy_q        <= 1'b1;
-      high_q        <= start_high;
-      word_q        <= WORD_FIRST;
-      half_index_q  <= start_high ? 8'd1 : 8'd2;
-      preamble_ok_q <= start_high ? preamble_high : preamble_low;
-      error_q       <= 1'b0;
-    end else if (busy_q) begin
-      busy_q        <= ~term_now;
-      word_q        <= (word_q == WORD_LAST) ? word_q : word_q + 1'b1;
-      half_index_q  <= (half_index_q >= 8'hFD) ? half_index_q : half_index_q + 8'd2;
-      preamble_ok_q <= preamble_now;
-      error_q       <= error_q | error_now;
+      term_lanes_q  <= 8'h00;
+      term_first_q  <= 8'h00;
+    end else begin
+      busy_q        <= busy_d;
+      half_index_q  <= half_index_d;
+      preamble_ok_q <= preamble_ok_d;
+      term_lanes_q  <= busy_d ? in_stop : 8'h00;
+      term_first_q  <= busy_d ? in_first : 8'h00;
+      if (start_now) begin
+        high_q  <= start_high;
+        word_q  <= WORD_FIRST;
+        error_q <= 1'b0;
+      end else if (busy_q) begin
+        word_q  <= (word_q == WORD_LAST) ? word_q : word_q + 1'b1;
+        error_q <= error_q | error_now;
+      end
     end
   end
 
@@ -178,18 +217,24 @@ module ofg_rx (
   wire [15:0] payload_q;
   wire [13:0] items_q;
   reg         room_ok_q;
+  wire        room_ok_next;
 
   ofg_rx_hdr u_hdr (
       .clk              (clk),
       .rst_n            (rst_n),
       .frame_start      (start_now),
       .busy             (busy_q),
+      .busy_next        (busy_d),
       .preamble_ok      (preamble_ok_q),
+      .preamble_ok_next (preamble_ok_d),
       .half_index       (half_index_q),
-      .word             (rxd_q[47:0]),
-      .word_prev        (prev_q[63:32]),
+      .half_index_next  (half_index_d),
+      .word_next        (xgmii_rxd[31:0]),
+      .word             (rxd_q),
+      .word_prev        (prev_q[63:48]),
       .term_lanes       (term_lanes[3:0]),
-      .room_ok          (room_ok_q),
+      .stop_lanes_next  (in_stop[3:0]),
+      .room_ok_next     (room_ok_next),
       .cfg_udp_port     (cfg_udp_port),
       .cfg_vlan_untagged(cfg_vlan_untagged),
       .cfg_vlan_tagged  (cfg_vlan_tagged),
@@ -339,19 +384,24 @@ module ofg_rx (
 
   // status bits: cut, admit, ok without FCS, header, length, error, preamble
   localparam integer ST_W = 7;
-  reg [ST_W-1:0] end_b_q, end_c_q, end_d_q;
-  reg end_b_valid_q, end_c_valid_q, end_d_valid_q;
+  reg [ST_W-1:0] end_b_q, end_c_q, end_status_q;
+  reg end_b_valid_q, end_c_valid_q, end_fire_q;
   reg end_b_defer_q, end_c_defer_q;
+
+  // A deferred frame leaves from stage d and any other from stage c. The
+  // choice is registered from stages b and c, because the end item runs on
+  // through the FIFO bypass.
+  wire end_late = end_c_valid_q & end_c_defer_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       end_b_valid_q <= 1'b0;
       end_c_valid_q <= 1'b0;
-      end_d_valid_q <= 1'b0;
+      end_fire_q    <= 1'b0;
     end else begin
       end_b_valid_q <= end_a_q;
       end_c_valid_q <= end_b_valid_q;
-      end_d_valid_q <= end_c_valid_q & end_c_defer_q;
+      end_fire_q    <= (end_b_valid_q & ~end_b_defer_q) | end_late;
     end
   end
 
@@ -368,80 +418,146 @@ module ofg_rx (
     end_b_defer_q <= end_a_defer_q;
     end_c_q <= end_b_q;
     end_c_defer_q <= end_b_defer_q;
-    end_d_q <= end_c_q;
+    end_status_q <= end_late ? end_c_q : end_b_q;
   end
 
-  wire            end_fire = (end_c_valid_q & ~end_c_defer_q) | end_d_valid_q;
-  wire [ST_W-1:0] end_status = end_d_valid_q ? end_d_q : end_c_q;
+  wire            end_fire = end_fire_q;
+  wire [ST_W-1:0] end_status = end_status_q;
   wire            end_item = end_fire & end_status[5];
   wire            end_ok = end_status[4] & fcs_ok;
 
   // ==========================================================================
   // Payload items
   // ==========================================================================
-  reg             datagram_q;
+  reg             data_fire_q;
   reg             split_q;
   reg  [    15:0] remain_q;
   reg             remain_small_q;
   reg  [     7:0] tag_q;
   reg  [     7:0] frame_count_q;
   reg             ended_q;
-  reg  [     2:0] ended_lane_q;
-  reg             ended_empty_q;
-
-  // bytes of the item window that belong to the frame
-  wire [     4:0] window_skip = split_q ? 5'd6 : 5'd2;
-  reg  [     4:0] avail;
+  wire            data_fire = data_fire_q;
 
   // A frame can end in the word of its decision, before split_q is loaded.
   wire [     4:0] ended_skip = (decide ? split_high : split_q) ? 5'd6 : 5'd2;
 
+  // next item window
+  reg             split_next;
+  reg  [    15:0] remain_next;
+  reg             remain_small_next;
+
+  // remain_q only has to be exact while more than one item is left
   always @* begin
-    if (ended_q) begin
-      avail = ({2'b00, ended_lane_q} > window_skip) ? {2'b00, ended_lane_q} - window_skip : 5'd0;
-    end else if (term_now) begin
-      avail = 5'd8 + {2'b00, term_lane} - window_skip;
-    end else begin
-      avail = 5'd8;
+    split_next        = split_q;
+    remain_next       = remain_q;
+    remain_small_next = remain_small_q;
+    if (admit) begin
+      split_next        = split_high;
+      remain_next       = payload_q;
+      remain_small_next = payload_q <= 16'd8;
+    end else if (data_fire) begin
+      remain_next       = remain_q - 16'd8;
+      remain_small_next = remain_q <= 16'd16;
     end
   end
 
-  wire [ 3:0] avail_item = (avail > 5'd8) ? 4'd8 : avail[3:0];
-  wire        data_fire = datagram_q & ~(ended_q & ended_empty_q);
-  wire        fits = remain_small_q & (remain_q[3:0] <= avail_item);
-  wire        data_last = fits | ended_q | (term_now & (avail <= 5'd8));
-  wire [ 3:0] data_bytes = fits ? remain_q[3:0] : avail_item;
-  wire [63:0] data_word = split_q ? {rxd_q[47:0], prev_q[63:48]} : {rxd_q[15:0], prev_q[63:16]};
+  // The byte count and last flag of the next item are registered for every
+  // lane the frame can end in, for the word after the end and for a word
+  // inside the frame. The arriving end lanes then only select one of them.
+  wire    [ 4:0] skip_next = split_next ? 5'd6 : 5'd2;
+  reg     [31:0] lane_bytes_d;
+  reg     [ 7:0] lane_last_d;
+  reg     [ 4:0] lane_avail;
+  reg     [ 3:0] lane_item;
+  reg            lane_fits;
+  integer        k;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      datagram_q    <= 1'b0;
-      frame_count_q <= 8'd0;
-      ended_q       <= 1'b0;
-    end else begin
-      ended_q <= term_now;
-      if (admit) begin
-        datagram_q    <= payload_q != 16'd0;
-        frame_count_q <= frame_count_q + 8'd1;
-      end else if (datagram_q) begin
-        datagram_q <= data_fire & ~data_last;
+  always @* begin
+    for (k = 0; k < 8; k = k + 1) begin
+      lane_avail           = 5'd8 + k[4:0] - skip_next;
+      lane_item            = (lane_avail > 5'd8) ? 4'd8 : lane_avail[3:0];
+      lane_fits            = remain_small_next & (remain_next[3:0] <= lane_item);
+      lane_bytes_d[4*k+:4] = lane_fits ? remain_next[3:0] : lane_item;
+      lane_last_d[k]       = lane_fits | (lane_avail <= 5'd8);
+    end
+  end
+
+  wire [     3:0] ended_avail = ({1'b0, term_lane} > skip_next[3:0]) ?
+                                {1'b0, term_lane} - skip_next[3:0] : 4'd0;
+  wire ended_fits = remain_small_next & (remain_next[3:0] <= ended_avail);
+  wire run_fits = remain_small_next & (remain_next[3:0] <= 4'd8);
+
+  reg [31:0] lane_bytes_q;
+  reg [7:0] lane_last_q;
+  reg [3:0] ended_bytes_q;
+  reg [3:0] run_bytes_q;
+  reg run_last_q;
+
+  always @(posedge clk) begin
+    lane_bytes_q  <= lane_bytes_d;
+    lane_last_q   <= lane_last_d;
+    ended_bytes_q <= ended_fits ? remain_next[3:0] : ended_avail;
+    run_bytes_q   <= run_fits ? remain_next[3:0] : 4'd8;
+    run_last_q    <= run_fits;
+  end
+
+  // end lane select
+  reg     [3:0] term_bytes;
+  reg           term_last;
+  integer       j;
+
+  always @* begin
+    term_bytes = 4'd0;
+    term_last  = 1'b0;
+    for (j = 0; j < 8; j = j + 1) begin
+      if (term_first[j]) begin
+        term_bytes = term_bytes | lane_bytes_q[4*j+:4];
+        term_last  = term_last | lane_last_q[j];
       end
     end
   end
 
-  always @(posedge clk) begin
-    ended_lane_q  <= term_lane;
-    ended_empty_q <= {2'b00, term_lane} <= ended_skip;
-    // remain_q only has to be exact while more than one item is left
-    if (admit) begin
-      split_q        <= split_high;
-      remain_q       <= payload_q;
-      remain_small_q <= payload_q <= 16'd8;
-      tag_q          <= frame_count_q;
-    end else if (data_fire) begin
-      remain_q       <= remain_q - 16'd8;
-      remain_small_q <= remain_q <= 16'd16;
+  reg       data_last;
+  reg [3:0] data_bytes;
+
+  always @* begin
+    if (ended_q) begin
+      data_last  = 1'b1;
+      data_bytes = ended_bytes_q;
+    end else if (term_now) begin
+      data_last  = term_last;
+      data_bytes = term_bytes;
+    end else begin
+      data_last  = run_last_q;
+      data_bytes = run_bytes_q;
     end
+  end
+
+  wire [63:0] data_word = split_q ? {rxd_q[47:0], prev_q[63:48]} : {rxd_q[15:0], prev_q[63:16]};
+
+  // The next data item is decided one cycle ahead, so that data_fire is a
+  // flop. The datagram goes on after this item unless it was the last, and a
+  // word after the frame end gives an item only if it holds payload bytes.
+  wire        datagram_next = admit ? (payload_q != 16'd0) : data_fire & ~data_last;
+  wire        ended_empty = {2'b00, term_lane} <= ended_skip;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_fire_q   <= 1'b0;
+      frame_count_q <= 8'd0;
+      ended_q       <= 1'b0;
+    end else begin
+      data_fire_q <= datagram_next & ~(term_now & ended_empty);
+      ended_q     <= term_now;
+      if (admit) frame_count_q <= frame_count_q + 8'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    split_q        <= split_next;
+    remain_q       <= remain_next;
+    remain_small_q <= remain_small_next;
+    if (admit) tag_q <= frame_count_q;
   end
 
   // ==========================================================================
@@ -462,9 +578,9 @@ module ofg_rx (
   wire              fifo_empty;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The word is selected by data_fire alone, because admit settles late and
-  // the word runs on through the FIFO bypass into msg. An end item therefore
-  // carries the start word, which msg does not read.
+  // The word is selected by data_fire alone, which keeps the data path to
+  // the FIFO bypass short. An end item therefore carries the start word,
+  // which msg does not read.
   assign item_data = data_fire ? data_word : {payload_q, tod_start_q};
 
   always @* begin
@@ -485,11 +601,13 @@ module ofg_rx (
     end
   end
 
+  assign room_ok_next = ({4'd0, fifo_used} + items_q) <= FIFO_ITEMS;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       room_ok_q <= 1'b0;
     end else begin
-      room_ok_q <= ({4'd0, fifo_used} + items_q) <= FIFO_ITEMS;
+      room_ok_q <= room_ok_next;
     end
   end
 

@@ -8,12 +8,17 @@ module ofg_rx_hdr (
     input  wire         rst_n,
     input  wire         frame_start,
     input  wire         busy,
+    input  wire         busy_next,
     input  wire         preamble_ok,
+    input  wire         preamble_ok_next,
     input  wire [  7:0] half_index,
-    input  wire [ 47:0] word,
-    input  wire [63:32] word_prev,
+    input  wire [  7:0] half_index_next,
+    input  wire [ 31:0] word_next,
+    input  wire [ 63:0] word,
+    input  wire [63:48] word_prev,
     input  wire [  3:0] term_lanes,
-    input  wire         room_ok,
+    input  wire [  3:0] stop_lanes_next,
+    input  wire         room_ok_next,
     input  wire [ 15:0] cfg_udp_port,
     input  wire         cfg_vlan_untagged,
     input  wire         cfg_vlan_tagged,
@@ -120,10 +125,8 @@ module ofg_rx_hdr (
   reg fixed_bad_q;
   reg vlan_bad_q;
   reg length_bad_q;
-  reg [15:0] udp_length_q;
-  reg [7:0] target_high_q;
-  reg [7:0] target_low_q;
-  reg target_ok_q;
+  reg at_hi_q;
+  reg at_lo_q;
 
   wire [16:0] header_bytes = {11'd0, ihl, 2'b00};
   wire [16:0] udp_length = {1'b0, ip_length} - header_bytes;
@@ -134,13 +137,16 @@ module ofg_rx_hdr (
   wire vlan_pass = vlan_tag ? (cfg_vlan_tagged & (~cfg_vlan_match | (vlan_id == cfg_vlan_id)))
                           : cfg_vlan_untagged;
 
+  wire fixed_bad_d = (ethertype != ETHERTYPE_IPV4) | (ip_first[7:4] != IP_VERSION) |
+                     (ihl < IP_IHL_MIN) | ((ip_fragment & IP_FRAGMENT_MASK) != 16'd0) |
+                     (ip_proto != IP_PROTO_UDP);
+  wire vlan_bad_d = ~vlan_pass;
+  wire length_bad_d = udp_length[16] | (udp_length[15:0] < 16'd8);
+
   always @(posedge clk) begin
-    fixed_bad_q  <= (ethertype != ETHERTYPE_IPV4) | (ip_first[7:4] != IP_VERSION) |
-                    (ihl < IP_IHL_MIN) | ((ip_fragment & IP_FRAGMENT_MASK) != 16'd0) |
-                    (ip_proto != IP_PROTO_UDP);
-    vlan_bad_q <= ~vlan_pass;
-    length_bad_q <= udp_length[16] | (udp_length[15:0] < 16'd8);
-    udp_length_q <= udp_length[15:0];
+    fixed_bad_q <= fixed_bad_d;
+    vlan_bad_q <= vlan_bad_d;
+    length_bad_q <= length_bad_d;
     payload_q <= udp_length[15:0] - 16'd8;
     items_q <= item_bytes[16:3];
     ip_length_q <= ip_length;
@@ -148,18 +154,23 @@ module ofg_rx_hdr (
   end
 
   // The decision word is half u+1 (UDP length), u = 3 + tag + IHL. It is
-  // completed as the high half when half_index = u + 3.
+  // completed as the high half when half_index = u + 3. The compare is made
+  // against the next half index, so the decision word is flagged by a
+  // register.
+  wire target_ok = (vlan_tag ? cap_seen_q[HALF_IP+1] : cap_seen_q[HALF_IP]) & ~frame_start;
+  wire [7:0] target_high = vlan_tag ? 8'd7 + {4'd0, place_tagged} : 8'd6 + {4'd0, place_untagged};
+  wire [7:0] target_low = target_high + 8'd1;
+  wire at_hi_d = target_ok & (half_index_next == target_high);
+  wire at_lo_d = target_ok & (half_index_next == target_low);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      target_ok_q <= 1'b0;
+      at_hi_q <= 1'b0;
+      at_lo_q <= 1'b0;
     end else begin
-      target_ok_q <= (vlan_tag ? cap_seen_q[HALF_IP+1] : cap_seen_q[HALF_IP]) & ~frame_start;
+      at_hi_q <= at_hi_d;
+      at_lo_q <= at_lo_d;
     end
-  end
-
-  always @(posedge clk) begin
-    target_high_q <= vlan_tag ? 8'd7 + {4'd0, place_tagged} : 8'd6 + {4'd0, place_untagged};
-    target_low_q  <= vlan_tag ? 8'd8 + {4'd0, place_tagged} : 8'd7 + {4'd0, place_untagged};
   end
 
   // --------------------------------------------------------------------------
@@ -222,6 +233,11 @@ module ofg_rx_hdr (
       sum_t_q, carry_t_q, use_t_lo ? half_lo : 32'd0, use_t_hi ? half_hi : 32'd0
   );
 
+  reg sum_good_q;
+  wire sum_good_u = sum_ok(step_u[31:16], step_u[15:0]);
+  wire sum_good_t = sum_ok(step_t[31:16], step_t[15:0]);
+  wire sum_good_d = frame_start | (vlan_tag ? sum_good_t : sum_good_u);
+
   always @(posedge clk) begin
     if (frame_start) begin
       sum_u_q   <= 16'd0;
@@ -232,6 +248,7 @@ module ofg_rx_hdr (
       {sum_u_q, carry_u_q} <= step_u;
       {sum_t_q, carry_t_q} <= step_t;
     end
+    sum_good_q <= sum_good_d;
   end
 
   // --------------------------------------------------------------------------
@@ -249,59 +266,90 @@ module ofg_rx_hdr (
     end
   end
 
+  wire group_ok_d = ~frame_start & ((dest_lo | dest_hi) ? |group_hit : group_ok_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_ok_q <= 1'b0;
-    end else if (frame_start) begin
-      group_ok_q <= 1'b0;
-    end else if (dest_lo | dest_hi) begin
-      group_ok_q <= |group_hit;
+    end else begin
+      group_ok_q <= group_ok_d;
     end
   end
 
   // --------------------------------------------------------------------------
   // Decision
   // --------------------------------------------------------------------------
-  // UDP_PORT is registered here, because its compare decides the START item,
-  // which runs on through the FIFO bypass into msg in the same cycle.
-  reg [15:0] udp_port_q;
+  // The UDP length and port are compared in both halves one word early, with
+  // the word entering the input register and the high half of the current
+  // one.
+  wire [31:0] udp_expect = {be16(udp_length[15:0]), be16(cfg_udp_port)};
+  wire length_hi_ok_d = word_next[31:16] == udp_expect[31:16];
+  wire port_hi_ok_d = word_next[15:0] == udp_expect[15:0];
+  wire length_lo_ok_d = word[63:48] == udp_expect[31:16];
+  wire port_lo_ok_d = word[47:32] == udp_expect[15:0];
+  reg length_hi_ok_q;
+  reg port_hi_ok_q;
+  reg length_lo_ok_q;
+  reg port_lo_ok_q;
 
   always @(posedge clk) begin
-    udp_port_q <= cfg_udp_port;
+    length_hi_ok_q <= length_hi_ok_d;
+    port_hi_ok_q   <= port_hi_ok_d;
+    length_lo_ok_q <= length_lo_ok_d;
+    port_lo_ok_q   <= port_lo_ok_d;
   end
 
   // Taken in the word that completes the UDP header. The first payload item
   // is complete one word later, so the START item is decided here without a
   // register stage. A frame that ends in this word is still decided once its
   // UDP length field is complete, which takes lanes 0 to 3 for at_hi.
-  wire at_hi = target_ok_q & (half_index == target_high_q);
-  wire at_lo = target_ok_q & (half_index == target_low_q);
-  wire [31:0] udp_word = at_hi ? word[31:0] : word_prev[63:32];
+  wire at_hi = at_hi_q;
+  wire at_lo = at_lo_q;
   wire cut = at_hi & |term_lanes[3:0];
-  wire sum_good = tagged_q ? sum_ok(sum_t_q, carry_t_q) : sum_ok(sum_u_q, carry_u_q);
-
-  wire header_any = fixed_bad_q | length_bad_q | ~sum_good | (be16(
-      udp_word[31:16]
-  ) != udp_length_q);
+  wire sum_good = sum_good_q;
+  wire length_ok = at_hi ? length_hi_ok_q : length_lo_ok_q;
+  wire port_ok = at_hi ? port_hi_ok_q : port_lo_ok_q;
+  wire header_any = fixed_bad_q | length_bad_q | ~sum_good | ~length_ok;
 
   // One count per datagram, with VLAN ahead of the IPv4 and UDP length
-  // checks. admit takes header_any, which gives the same result, because
-  // the priority gate would lengthen the path from the port compare to the
-  // FIFO bypass.
+  // checks.
   assign decide = busy & preamble_ok & ~decided_q & (at_hi | at_lo) & ~cut;
   assign header_bad = ~vlan_bad_q & header_any;
-  assign filter_bad = vlan_bad_q | ~group_ok_q | (be16(udp_word[15:0]) != udp_port_q);
+  assign filter_bad = vlan_bad_q | ~group_ok_q | ~port_ok;
   assign split_high = at_hi;
-  assign admit = decide & ~header_any & ~filter_bad & room_ok;
+
+  wire decided_d = ~frame_start & (decided_q | decide);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decided_q <= 1'b0;
-    end else if (frame_start) begin
-      decided_q <= 1'b0;
-    end else if (decide) begin
-      decided_q <= 1'b1;
+    end else begin
+      decided_q <= decided_d;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Admission
+  // --------------------------------------------------------------------------
+  // The START item runs on through the FIFO bypass into msg in the cycle of
+  // its decision, so admit is formed one cycle ahead from the next state of
+  // every term, the end lanes of the arriving word included. It equals
+  // decide & ~header_any & ~filter_bad while the FIFO has room.
+  wire admit_next = busy_next & preamble_ok_next & ~decided_d & ~fixed_bad_d & ~length_bad_d &
+                    sum_good_d & ~vlan_bad_d & group_ok_d & room_ok_next;
+  reg admit_hi_q;
+  reg admit_lo_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admit_hi_q <= 1'b0;
+      admit_lo_q <= 1'b0;
+    end else begin
+      admit_hi_q <= admit_next & at_hi_d & ~|stop_lanes_next & length_hi_ok_d & port_hi_ok_d;
+      admit_lo_q <= admit_next & at_lo_d & length_lo_ok_d & port_lo_ok_d;
+    end
+  end
+
+  assign admit = admit_hi_q | admit_lo_q;
 
 endmodule
