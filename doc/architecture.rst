@@ -797,6 +797,20 @@ with its frame, and the table is read in trigger order, waiting on the oldest
 entry until it is resolved. Confirm and cancel records are taken from it
 whenever no trigger takes the output stage.
 
+The beats from fsb are formed from the decision of acc with no register in
+between, so they arrive late in the cycle. The ready bit of every group
+regulator is therefore formed from registers before the beat arrives, with the
+token owed by a presented or waiting trigger already taken into account, and
+``fsb_trg_rgroup`` only selects one of the 64 bits. The beat then decides
+admission with its other terms, and admission selects between the trigger
+record and values already prepared from registers. An admitted trigger holds
+back the pop of the prefetch queue of confirm and cancel records, so that
+queue is a ring of two slots, in which a pop moves only the head pointer. The
+waiting register is loaded in every cycle that the output stage is held with
+no trigger waiting, and the free entry at the allocation pointer takes the
+frame tag of every beat. Neither is read before admission makes it valid, so
+admission does not gate these loads.
+
 2.8 Model banks (ofg_mdl)
 -------------------------
 

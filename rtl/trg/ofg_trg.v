@@ -51,12 +51,14 @@ module ofg_trg (
   `include "ofg_regs.vh"
 
   localparam integer REGS = OFG_RGRPS + 1;
+  localparam integer OCTETS = OFG_RGRPS / 8;
   localparam integer GLOBAL = OFG_RGRPS;
   localparam integer TW = OFG_TOKEN_W;
   localparam integer ENTRIES = OFG_OUTSTANDING;
   localparam integer PTR_W = 7;
   localparam integer IDX_W = 6;
   localparam integer ENTRY_W = 2 + OFG_SLOT_W + OFG_SEQ_W + OFG_EPOCH_W + OFG_STAMP_W;
+  localparam integer PF_W = ENTRY_W + 1;
 
   // reg_set descriptor fields
   localparam integer ARG_INDEX_LSB = 32;
@@ -109,6 +111,7 @@ module ofg_trg (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [REGS-1:0] bucket_set;
   wire [REGS-1:0] bucket_take;
+  wire [OFG_RGRPS-1:0] groups_ready;
 
   reg cmd_pending_q;
   reg [ARG_INDEX_W-1:0] cmd_index_q;
@@ -131,7 +134,13 @@ module ofg_trg (
       if (g == GLOBAL) begin : g_global
         assign bucket_take[g] = trigger_hs;
       end else begin : g_group
-        assign bucket_take[g] = trigger_hs & (out_group_q == g[OFG_RGRP_W-1:0]);
+        // ready bit ahead of the beat
+        wire [TW-1:0] tokens = bucket_tokens[g*TW+:TW];
+        wire owed = (stage_trigger & (out_group_q == g[OFG_RGRP_W-1:0])) |
+                    (wait_valid_q & (wait_group_q == g[OFG_RGRP_W-1:0]));
+
+        assign bucket_take[g]  = trigger_hs & (out_group_q == g[OFG_RGRP_W-1:0]);
+        assign groups_ready[g] = (|tokens[TW-1:1]) | (tokens[0] & !owed);
       end
 
       ofg_trg_bucket u_bucket (
@@ -171,13 +180,28 @@ module ofg_trg (
   // A presented or waiting trigger still owes its tokens, so one token of
   // each regulator it draws on is not available to the next decision. The
   // two never hold a trigger at the same time.
-  wire [TW-1:0] group_tokens = bucket_tokens[fsb_trg_rgroup*TW+:TW];
   wire [TW-1:0] global_tokens = bucket_tokens[GLOBAL*TW+:TW];
   wire trigger_owed = stage_trigger | wait_valid_q;
-  wire group_owed = (stage_trigger & (out_group_q == fsb_trg_rgroup)) |
-                    (wait_valid_q & (wait_group_q == fsb_trg_rgroup));
-  wire group_ready = (|group_tokens[TW-1:1]) | (group_tokens[0] & !group_owed);
   wire global_ready = (|global_tokens[TW-1:1]) | (global_tokens[0] & !trigger_owed);
+
+  // The decision beat arrives late in the cycle. Every group is judged from
+  // registers beforehand, so the beat only selects one bit and gates it.
+  wire admit_room = !csr_trg_halt & global_ready & !stage_busy & !table_full;
+  wire [OCTETS-1:0] group_octet = {{(OCTETS - 1) {1'b0}}, 1'b1} << fsb_trg_rgroup[OFG_RGRP_W-1:3];
+  wire [7:0] group_member = 8'd1 << fsb_trg_rgroup[2:0];
+  wire [OCTETS-1:0] octets_ready;
+
+  genvar o;
+  generate
+    for (o = 0; o < OCTETS; o = o + 1) begin : g_octet
+      assign octets_ready[o] = |(groups_ready[o*8+:8] & group_member);
+    end
+  endgenerate
+
+  wire group_ready = |(octets_ready & group_octet);
+  wire beat_open = candidate & !disabled;
+  wire admit = beat_open & group_ready & admit_room;
+  wire admit_stage = admit & stage_free;
 
   wire block_halt = csr_trg_halt;
   wire block_disabled = !block_halt & disabled;
@@ -186,8 +210,6 @@ module ofg_trg (
   wire pass_tokens = !block_halt & !disabled & group_ready & global_ready;
   wire block_busy = pass_tokens & stage_busy;
   wire block_table = pass_tokens & !stage_busy & table_full;
-  wire admit = candidate & pass_tokens & !stage_busy & !table_full;
-  wire admit_wait = admit & !stage_free;
 
   wire [OFG_AXIS_W-1:0] trigger_record = {
     OFG_REC_TRIGGER,
@@ -254,27 +276,42 @@ module ofg_trg (
     end
   end
 
-  // frame tags are only compared for open entries
+  // Frame tags are only compared for open entries. The free entry at the
+  // allocation pointer takes the tag of every beat, so admit is not needed
+  // on the write.
   always @(posedge clk) begin
-    if (admit) begin
+    if (!table_full) begin
       entry_frame_q[alloc_index*OFG_FRAME_W+:OFG_FRAME_W] <= fsb_trg_frame;
     end
   end
 
-  // fetch resolved entries into a two-entry prefetch queue
+  // Resolved entries are fetched into a two-slot prefetch ring. A pop only
+  // moves the head pointer, so the late admit decision reaches no slot.
   reg rd_pending_q;
   reg rd_confirm_q;
   reg [1:0] pf_count_q;
-  reg [ENTRY_W:0] pf_head_q;
-  reg [ENTRY_W:0] pf_tail_q;
+  reg pf_head_ptr_q;
+  reg [2*PF_W-1:0] pf_slots_q;
   wire [ENTRY_W-1:0] rd_data;
 
   wire close_valid = (pf_count_q != 2'd0);
-  wire close_pop = close_valid & stage_free & !admit & !wait_take;
   wire fetch_waiting = wait_valid_q & (fetch_next_ptr == alloc_ptr_q);
   wire fetch_ready = (fetch_ptr_q != alloc_ptr_q) & !entry_open_q[fetch_index] & !fetch_waiting;
-  wire [2:0] pf_after = {1'b0, pf_count_q} + {2'd0, rd_pending_q} - {2'd0, close_pop};
-  wire fetch = fetch_ready & (pf_after < 3'd2);
+
+  // An admitted trigger keeps the head from popping. Both outcomes are
+  // prepared from registers, and admit picks one at the end.
+  wire close_ready = close_valid & stage_free & !wait_take;
+  wire close_pop = close_ready & !admit;
+  wire [2:0] pf_fill = {1'b0, pf_count_q} + {2'd0, rd_pending_q};
+  wire [2:0] pf_fill_popped = pf_fill - 3'd1;
+  wire fetch_kept = fetch_ready & (pf_fill < 3'd2);
+  wire fetch_popped = fetch_ready & (pf_fill_popped < 3'd2);
+  wire fetch = close_pop ? fetch_popped : fetch_kept;
+  wire [1:0] pf_count_next = close_pop ? pf_fill_popped[1:0] : pf_fill[1:0];
+
+  // a read lands only while the ring holds one word or none
+  wire pf_write_ptr = pf_head_ptr_q ^ pf_count_q[0];
+  wire [PF_W-1:0] pf_head = pf_slots_q[pf_head_ptr_q*PF_W+:PF_W];
 
   ofg_ram_1r1w #(
       .WIDTH (ENTRY_W),
@@ -297,8 +334,9 @@ module ofg_trg (
       alloc_ptr_q  <= {PTR_W{1'b0}};
       fetch_ptr_q  <= {PTR_W{1'b0}};
       send_ptr_q   <= {PTR_W{1'b0}};
-      rd_pending_q <= 1'b0;
-      pf_count_q   <= 2'd0;
+      rd_pending_q  <= 1'b0;
+      pf_count_q    <= 2'd0;
+      pf_head_ptr_q <= 1'b0;
     end else begin
       if (admit) begin
         alloc_ptr_q <= alloc_ptr_q + 1'b1;
@@ -311,56 +349,36 @@ module ofg_trg (
       if (close_hs) begin
         send_ptr_q <= send_ptr_q + 1'b1;
       end
-      rd_pending_q <= fetch;
-      pf_count_q   <= pf_after[1:0];
+      rd_pending_q  <= fetch;
+      pf_count_q    <= pf_count_next;
+      pf_head_ptr_q <= pf_head_ptr_q ^ close_pop;
     end
   end
 
-  // prefetch words are read only while pf_count_q or rd_pending_q covers them
+  // Prefetch words are read only while pf_count_q or rd_pending_q covers
+  // them. The confirm bit of the next entry is taken in every cycle, because
+  // it is read only after a fetch and fetch arrives late.
   always @(posedge clk) begin
-    if (fetch) begin
-      rd_confirm_q <= entry_confirm_q[fetch_index];
-    end
+    rd_confirm_q <= entry_confirm_q[fetch_index];
 
-    case ({
-      rd_pending_q, close_pop
-    })
-      2'b10: begin
-        if (pf_count_q == 2'd0) begin
-          pf_head_q <= rd_entry;
-        end else begin
-          pf_tail_q <= rd_entry;
-        end
-      end
-      2'b01: begin
-        pf_head_q <= pf_tail_q;
-      end
-      2'b11: begin
-        if (pf_count_q == 2'd1) begin
-          pf_head_q <= rd_entry;
-        end else begin
-          pf_head_q <= pf_tail_q;
-          pf_tail_q <= rd_entry;
-        end
-      end
-      default: begin
-      end
-    endcase
+    if (rd_pending_q) begin
+      pf_slots_q[pf_write_ptr*PF_W+:PF_W] <= rd_entry;
+    end
 
     // cancel everything queued behind the halt
     if (csr_trg_halt) begin
-      rd_confirm_q       <= 1'b0;
-      pf_head_q[ENTRY_W] <= 1'b0;
-      pf_tail_q[ENTRY_W] <= 1'b0;
+      rd_confirm_q             <= 1'b0;
+      pf_slots_q[ENTRY_W]      <= 1'b0;
+      pf_slots_q[PF_W+ENTRY_W] <= 1'b0;
     end
   end
 
-  wire close_confirm = pf_head_q[ENTRY_W] & !csr_trg_halt;
-  wire [1:0] close_side = pf_head_q[ENTRY_W-1-:2];
-  wire [OFG_SLOT_W-1:0] close_slot = pf_head_q[ENTRY_W-3-:OFG_SLOT_W];
-  wire [OFG_SEQ_W-1:0] close_seq = pf_head_q[OFG_SEQ_W+OFG_EPOCH_W+OFG_STAMP_W-1-:OFG_SEQ_W];
-  wire [OFG_EPOCH_W-1:0] close_epoch = pf_head_q[OFG_EPOCH_W+OFG_STAMP_W-1-:OFG_EPOCH_W];
-  wire [OFG_STAMP_W-1:0] close_stamp = pf_head_q[OFG_STAMP_W-1:0];
+  wire close_confirm = pf_head[ENTRY_W] & !csr_trg_halt;
+  wire [1:0] close_side = pf_head[ENTRY_W-1-:2];
+  wire [OFG_SLOT_W-1:0] close_slot = pf_head[ENTRY_W-3-:OFG_SLOT_W];
+  wire [OFG_SEQ_W-1:0] close_seq = pf_head[OFG_SEQ_W+OFG_EPOCH_W+OFG_STAMP_W-1-:OFG_SEQ_W];
+  wire [OFG_EPOCH_W-1:0] close_epoch = pf_head[OFG_EPOCH_W+OFG_STAMP_W-1-:OFG_EPOCH_W];
+  wire [OFG_STAMP_W-1:0] close_stamp = pf_head[OFG_STAMP_W-1:0];
 
   wire [OFG_AXIS_W-1:0] close_record = {
     close_confirm ? OFG_REC_CONFIRM : OFG_REC_CANCEL,
@@ -393,17 +411,22 @@ module ofg_trg (
     end
   end
 
+  // A waiting trigger blocks admission, so admit is tested first and selects
+  // between the beat and a record already prepared from registers.
+  wire [OFG_AXIS_W-1:0] stage_record = wait_take ? wait_data_q : close_record;
+  wire stage_load = stage_free & (wait_take | close_valid);
+
   // record is read only while presented, group only for a presented trigger
   always @(posedge clk) begin
-    if (stage_free) begin
-      if (wait_take) begin
+    if (admit_stage) begin
+      out_group_q <= fsb_trg_rgroup;
+      out_data_q  <= trigger_record;
+    end else begin
+      if (stage_free & wait_take) begin
         out_group_q <= wait_group_q;
-        out_data_q  <= wait_data_q;
-      end else if (admit) begin
-        out_group_q <= fsb_trg_rgroup;
-        out_data_q  <= trigger_record;
-      end else if (close_valid) begin
-        out_data_q <= close_record;
+      end
+      if (stage_load) begin
+        out_data_q <= stage_record;
       end
     end
   end
@@ -416,9 +439,11 @@ module ofg_trg (
     end
   end
 
-  // group and record are read only while a trigger waits
+  // Group and record are read only while a trigger waits. They are loaded
+  // in every cycle that the stage is held with no trigger waiting, so admit
+  // is not needed on the enable.
   always @(posedge clk) begin
-    if (admit_wait) begin
+    if (!stage_free & !wait_valid_q) begin
       wait_group_q <= fsb_trg_rgroup;
       wait_data_q  <= trigger_record;
     end
