@@ -450,6 +450,9 @@ module ofg_msg (
   wire                        walk_done;
   wire [             P_W-1:0] walk_p;
   wire [ OFG_TPL_COUNT_W-1:0] walk_landed;
+  wire [       ROW_PTR_W-1:0] walk_row;
+  wire [       RING_ROWS-1:0] walk_row_hot;
+  wire [                 7:0] walk_lane_hot;
   wire [       ROW_PTR_W-1:0] row_free;
   wire [8*OFG_LIST_ROW_W-1:0] rows;
   wire [       ROW_PTR_W-1:0] row_written;
@@ -519,6 +522,9 @@ module ofg_msg (
       .walk_done     (walk_done),
       .walk_p        (walk_p),
       .walk_landed   (walk_landed),
+      .walk_row      (walk_row),
+      .walk_row_hot  (walk_row_hot),
+      .walk_lane_hot (walk_lane_hot),
       .row_free      (row_free),
       .rows          (rows),
       .row_written   (row_written),
@@ -594,6 +600,9 @@ module ofg_msg (
       .walk_done  (walk_done),
       .walk_p     (walk_p),
       .walk_landed(walk_landed),
+      .walk_row   (walk_row),
+      .walk_row_hot(walk_row_hot),
+      .walk_lane_hot(walk_lane_hot),
       .row_free   (row_free),
       .word_ring  (word_ring),
       .word_next  (wq_q),

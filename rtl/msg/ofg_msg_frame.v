@@ -251,7 +251,6 @@ module ofg_msg_frame (
     end
   endfunction
 
-  wire [REL_W-1:0] word_end = dpos_q + {13'd0, word_bytes};
   wire [OFG_GPOS_W-1:0] word_gpos = {word_q, 3'd0};
   wire end_item = cq_valid && cq_end && (cq_at == word_q);
   wire word_go = word_avail && in_datagram;
@@ -265,21 +264,49 @@ module ofg_msg_frame (
   wire [REL_W-1:0] seq_stop = seq_first + {13'd0, seq_bytes};
   reg [OFG_SEQ_W-1:0] seq_acc;
   reg [REL_W-1:0] lane_pos;
+  reg [OFG_SEQ_W-1:0] seq_lanes[0:8];
   integer k;
 
+  // The sequence is formed after every lane of the word, and the late byte
+  // count selects the one after the last lane present.
   always @(*) begin
-    seq_acc = seq_acc_q;
+    seq_lanes[0] = seq_acc_q;
     for (k = 0; k < 8; k = k + 1) begin
       lane_pos = dpos_q + k[REL_W-1:0];
-      if (({28'd0, word_bytes} > k) && (lane_pos >= seq_first) && (lane_pos < seq_stop) &&
-          (lane_pos < hdr_len)) begin
-        seq_acc = {seq_acc[23:0], word_data[8*k+:8]};
+      if ((lane_pos >= seq_first) && (lane_pos < seq_stop) && (lane_pos < hdr_len)) begin
+        seq_lanes[k+1] = {seq_lanes[k][23:0], word_data[8*k+:8]};
+      end else begin
+        seq_lanes[k+1] = seq_lanes[k];
       end
+    end
+    seq_acc = word_bytes[3] ? seq_lanes[8] : seq_lanes[{1'b0, word_bytes[2:0]}];
+  end
+
+  // The first prefix may share a word with the header's last bytes. The word
+  // end dpos_q + word_bytes differs from dpos_q above bit 3 by one carry at
+  // most, so the header length is compared with both upper parts beforehand
+  // and the late count selects.
+  wire [REL_W-5:0] end_high = dpos_q[REL_W-1:4];
+  wire [REL_W-5:0] end_high_carry = dpos_q[REL_W-1:4] + 1'b1;
+  wire high_before = hdr_len[REL_W-1:4] < end_high;
+  wire high_same = hdr_len[REL_W-1:4] == end_high;
+  wire high_before_carry = hdr_len[REL_W-1:4] < end_high_carry;
+  wire high_same_carry = hdr_len[REL_W-1:4] == end_high_carry;
+  reg [15:0] done_at;
+  reg [4:0] end_low;
+  integer count;
+
+  always @(*) begin
+    for (count = 0; count < 16; count = count + 1) begin
+      end_low = {1'b0, dpos_q[3:0]} + count[4:0];
+      done_at[count] = end_low[4] ?
+          (high_before_carry || (high_same_carry && (hdr_len[3:0] <= end_low[3:0]))) :
+          (high_before || (high_same && (hdr_len[3:0] <= end_low[3:0])));
     end
   end
 
-  // the first prefix may share a word with the header's last bytes
-  wire header_done = hdr_len <= word_end;
+  wire header_done = done_at[word_bytes];
+
   // message i of the datagram has the header sequence plus i
   wire [OFG_SEQ_W-1:0] seq_now = header_q ? seq_acc : seq_q + count_q;
 
@@ -545,7 +572,14 @@ module ofg_msg_frame (
     end
   end
 
-  assign new_valid = make_any && !make_short_any;
+  // A full record needs its type byte in this word. new_valid is formed from
+  // that compare and flat terms rather than from the decision above, because
+  // the early list read address waits on it.
+  wire parsed_fits = !(({1'b0, parsed_len} <= type_off) || (type_pos_q >= length));
+  wire new_parsed = (phase_q == PH_PREFIX) && prefix_here && parsed_fits;
+  wire new_held = (phase_q == PH_TYPE) && !end_early;
+
+  assign new_valid = word_go && rec_free && type_here && (new_parsed || new_held);
   assign new_type0 = hit_type[0];
   assign new_type1 = hit_type[1];
 

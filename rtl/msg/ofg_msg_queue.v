@@ -66,6 +66,9 @@ module ofg_msg_queue (
     walk_done,
     walk_p,
     walk_landed,
+    walk_row,
+    walk_row_hot,
+    walk_lane_hot,
     row_free,
     rows,
     row_written,
@@ -167,6 +170,9 @@ module ofg_msg_queue (
   input wire walk_done;
   input wire [P_W-1:0] walk_p;
   input wire [OFG_TPL_COUNT_W-1:0] walk_landed;
+  input wire [ROW_PTR_W-1:0] walk_row;
+  input wire [RING_ROWS-1:0] walk_row_hot;
+  input wire [7:0] walk_lane_hot;
   input wire [ROW_PTR_W-1:0] row_free;
 
   // row ring
@@ -205,7 +211,6 @@ module ofg_msg_queue (
   wire hit = mdl_bank ? rec_hit[1] : rec_hit[0];
   wire fits = mdl_bank ? rec_fits[1] : rec_fits[0];
   wire [OFG_TYPE_W-1:0] type_sel = mdl_bank ? rec_type1 : rec_type0;
-  wire [OFG_TPL_COUNT_W-1:0] count_sel = mdl_bank ? count1 : count0;
   wire [START_W-1:0] start_sel = mdl_bank ? start1 : start0;
 
   reg [1:0] class_sel;
@@ -223,16 +228,26 @@ module ofg_msg_queue (
     end
   end
 
-  wire normal = class_sel == CL_NORMAL;
-
   // rows per bank from the record, so the late bank only selects
   wire normal0 = !rec_short && rec_hit[0] && !rec_over && rec_fits[0];
   wire normal1 = !rec_short && rec_hit[1] && !rec_over && rec_fits[1];
   wire [ROWS_W-1:0] rows_normal0 = normal0 ? row_count(count0, start0[2:0]) : {ROWS_W{1'b0}};
   wire [ROWS_W-1:0] rows_normal1 = normal1 ? row_count(count1, start1[2:0]) : {ROWS_W{1'b0}};
   wire [ROWS_W-1:0] rows_sel = !mdl_bank_valid ? {ROWS_W{1'b0}} : mdl_bank ? rows_normal1 : rows_normal0;
+  wire [P_W-1:0] p_first0 = {3'd0, start0[2:0]};
+  wire [P_W-1:0] p_first1 = {3'd0, start1[2:0]};
   wire [P_W-1:0] p_first = {3'd0, start_sel[2:0]};
-  wire [P_W-1:0] p_end = normal ? p_first + count_sel : p_first;
+  wire [P_W-1:0] p_end0 = normal0 ? p_first0 + count0 : p_first0;
+  wire [P_W-1:0] p_end1 = normal1 ? p_first1 + count1 : p_first1;
+  wire [P_W-1:0] p_end = !mdl_bank_valid ? p_first : mdl_bank ? p_end1 : p_end0;
+
+  // row counts per bank for the loader and the row pointer
+  wire [ROWS_W-1:0] rows_rest0 = rows_normal0 - 3'd2;
+  wire [ROWS_W-1:0] rows_rest1 = rows_normal1 - 3'd2;
+  wire rows_any = mdl_bank_valid && (mdl_bank ? (rows_normal1 != 3'd0) : (rows_normal0 != 3'd0));
+  wire rows_more = mdl_bank_valid && (mdl_bank ? (rows_normal1 > 3'd1) : (rows_normal0 > 3'd1));
+  wire rows_few = !mdl_bank_valid || (mdl_bank ? (rows_normal1 < 3'd3) : (rows_normal0 < 3'd3));
+  wire [ROWS_W-1:0] rows_rest = !mdl_bank_valid ? 3'd6 : mdl_bank ? rows_rest1 : rows_rest0;
 
   assign fire_class = class_sel;
   assign fire_type  = type_sel;
@@ -243,6 +258,9 @@ module ofg_msg_queue (
   reg [ROW_PTR_W-1:0] alloc_ptr_q;
   reg [MQ_W:0] mq_count_q;
   wire [ROW_PTR_W-1:0] rows_held = alloc_ptr_q - row_free;
+  wire [ROW_PTR_W-1:0] alloc_ptr0 = alloc_ptr_q + {1'b0, rows_normal0};
+  wire [ROW_PTR_W-1:0] alloc_ptr1 = alloc_ptr_q + {1'b0, rows_normal1};
+  wire [ROW_PTR_W-1:0] alloc_ptr_next = !mdl_bank_valid ? alloc_ptr_q : mdl_bank ? alloc_ptr1 : alloc_ptr0;
   wire [ROW_PTR_W:0] rows_open = RING_ROWS[ROW_PTR_W:0] - {1'b0, rows_held};
   wire row_space = {2'd0, rows_worst} <= rows_open;
   wire mq_space = mq_count_q != MQ_DEPTH[MQ_W:0];
@@ -346,6 +364,12 @@ module ofg_msg_queue (
   wire [R_W-1:0] head_short = shorten(head_record, cut_valid, cut_end, cut_word, cut_step);
   wire [R_W-1:0] next_record = take_head ? head_short : push_record;
 
+  // the late start and push only select the next count
+  wire [MQ_W:0] mq_count_up = mq_count_q + 1'b1;
+  wire [MQ_W:0] mq_count_down = mq_count_q - 1'b1;
+  wire [MQ_W:0] mq_count_next = (mq_push == take_head) ? mq_count_q :
+                                mq_push ? mq_count_up : mq_count_down;
+
   assign head_valid = !mq_empty;
   assign head_word  = head_record[R_WORD+:OFG_GWORD_W];
 
@@ -363,7 +387,7 @@ module ofg_msg_queue (
       if (take_head) begin
         mq_head_q <= mq_head_q + 1'b1;
       end
-      mq_count_q <= mq_count_q + {{MQ_W{1'b0}}, mq_push} - {{MQ_W{1'b0}}, take_head};
+      mq_count_q <= mq_count_next;
     end
   end
 
@@ -379,9 +403,22 @@ module ofg_msg_queue (
 
   wire cur_short = cut_valid && !cur_eof && gap_past(cur_epos - cut_word, cut_step);
 
-  // row of entry cur_p, with one-hot copies for the feature id select
-  wire [ROW_PTR_W-1:0] next_row = next_record[R_RB+:ROW_PTR_W] + {1'b0, next_record[R_P+3+:3]};
-  wire [ROW_PTR_W-1:0] walk_row = cur_rb + {1'b0, walk_p[5:3]};
+  // Row of entry cur_p, with one-hot copies for the feature id select. The
+  // row and its copies are formed for every record that can start, and the
+  // late start select picks one. Shortening leaves these fields alone.
+  wire [ROW_PTR_W-1:0] head_row = head_record[R_RB+:ROW_PTR_W] + {1'b0, head_record[R_P+3+:3]};
+  wire [ROW_PTR_W-1:0] start_row = start_record[R_RB+:ROW_PTR_W] + {1'b0, start_record[R_P+3+:3]};
+  wire [ROW_PTR_W-1:0] eof_row = eof_record[R_RB+:ROW_PTR_W] + {1'b0, eof_record[R_P+3+:3]};
+  wire [RING_ROWS-1:0] head_row_hot = {{(RING_ROWS - 1) {1'b0}}, 1'b1} << head_row[2:0];
+  wire [RING_ROWS-1:0] start_row_hot = {{(RING_ROWS - 1) {1'b0}}, 1'b1} << start_row[2:0];
+  wire [RING_ROWS-1:0] eof_row_hot = {{(RING_ROWS - 1) {1'b0}}, 1'b1} << eof_row[2:0];
+  wire [7:0] head_lane_hot = 8'd1 << head_record[R_P+:3];
+  wire [7:0] start_lane_hot = 8'd1 << start_sel[2:0];
+  wire [7:0] eof_lane_hot = 8'd1 << eof_record[R_P+:3];
+
+  wire [ROW_PTR_W-1:0] next_row = take_head ? head_row : eof_take ? eof_row : start_row;
+  wire [RING_ROWS-1:0] next_row_hot = take_head ? head_row_hot : eof_take ? eof_row_hot : start_row_hot;
+  wire [7:0] next_lane_hot = take_head ? head_lane_hot : eof_take ? eof_lane_hot : start_lane_hot;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -390,12 +427,12 @@ module ofg_msg_queue (
       cur_lane_hot <= 8'd1;
     end else if (cur_free) begin
       cur_row      <= next_row;
-      cur_row_hot  <= {{(RING_ROWS - 1) {1'b0}}, 1'b1} << next_row[2:0];
-      cur_lane_hot <= 8'd1 << next_record[R_P+:3];
+      cur_row_hot  <= next_row_hot;
+      cur_lane_hot <= next_lane_hot;
     end else if (walk_step) begin
       cur_row      <= walk_row;
-      cur_row_hot  <= {{(RING_ROWS - 1) {1'b0}}, 1'b1} << walk_row[2:0];
-      cur_lane_hot <= 8'd1 << walk_p[2:0];
+      cur_row_hot  <= walk_row_hot;
+      cur_lane_hot <= walk_lane_hot;
     end
   end
 
@@ -466,12 +503,13 @@ module ofg_msg_queue (
 
   wire job_busy = job_count_q != {(JOB_W + 1) {1'b0}};
   assign job_space = job_count_q != JOB_DEPTH[JOB_W:0];
-  wire fast = rec_fire && early_q && !job_busy && (rows_sel != {ROWS_W{1'b0}});
-  wire fast_more = fast && (rows_sel > 3'd1);
-  wire job_push = rec_fire && (rows_sel != {ROWS_W{1'b0}}) && !(fast && (rows_sel < 3'd3));
+  wire fast = rec_fire && early_q && !job_busy && rows_any;
+  wire fast_more = fast && rows_more;
+  wire job_push = rec_fire && rows_any && !(fast && rows_few);
   wire job_pop = job_busy && (job_left_q[job_head_q] == 3'd1);
 
   wire [1:0] first_row = start_sel[4:3];
+  wire [1:0] fast_row = mdl_bank ? start1[4:3] + 2'd2 : start0[4:3] + 2'd2;
   wire [1:0] early_row0 = new_valid ? info_start[START_W*new_type0+3+:2] : start0[4:3];
   wire [1:0] early_row1 = new_valid ? info_start[START_W*TYPES+START_W*new_type1+3+:2] : start1[4:3];
   wire early_read = !job_busy && !fast_more && (new_valid || (rec_valid && !rec_fire));
@@ -509,6 +547,12 @@ module ofg_msg_queue (
   assign rd_en0 = job_busy ? !job_bank : wait_read;
   assign rd_en1 = job_busy ? job_bank : wait_read;
 
+  // the late push only selects the next count
+  wire [JOB_W:0] job_count_up = job_count_q + 1'b1;
+  wire [JOB_W:0] job_count_down = job_count_q - 1'b1;
+  wire [JOB_W:0] job_count_next = (job_push == job_pop) ? job_count_q :
+                                  job_push ? job_count_up : job_count_down;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_head_q   <= {JOB_W{1'b0}};
@@ -525,7 +569,7 @@ module ofg_msg_queue (
       if (job_push) begin
         job_tail_q <= job_tail_q + 1'b1;
       end
-      job_count_q <= job_count_q + {{JOB_W{1'b0}}, job_push} - {{JOB_W{1'b0}}, job_pop};
+      job_count_q <= job_count_next;
     end
   end
 
@@ -539,8 +583,8 @@ module ofg_msg_queue (
       if (job_push && (job_tail_q == w[JOB_W-1:0])) begin
         job_bank_q[w] <= mdl_bank;
         job_type_q[w] <= type_sel;
-        job_row_q[w]  <= fast ? first_row + 2'd2 : first_row;
-        job_left_q[w] <= fast ? rows_sel - 3'd2 : rows_sel;
+        job_row_q[w]  <= fast ? fast_row : first_row;
+        job_left_q[w] <= fast ? rows_rest : rows_sel;
         job_bpos_q[w] <= rec_bpos;
       end else if (job_busy && (job_head_q == w[JOB_W-1:0])) begin
         job_row_q[w]  <= job_row_q[w] + 2'd1;
@@ -591,7 +635,7 @@ module ofg_msg_queue (
         write_ptr_q <= write_ptr_q + 1'b1;
       end
       if (rec_fire) begin
-        alloc_ptr_q <= alloc_ptr_q + {1'b0, rows_sel};
+        alloc_ptr_q <= alloc_ptr_next;
       end
     end
   end

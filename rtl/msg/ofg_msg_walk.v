@@ -28,6 +28,9 @@ module ofg_msg_walk (
     walk_done,
     walk_p,
     walk_landed,
+    walk_row,
+    walk_row_hot,
+    walk_lane_hot,
     row_free,
     word_ring,
     word_next,
@@ -115,6 +118,9 @@ module ofg_msg_walk (
   output wire walk_done;
   output wire [P_W-1:0] walk_p;
   output wire [OFG_TPL_COUNT_W-1:0] walk_landed;
+  output wire [ROW_PTR_W-1:0] walk_row;
+  output wire [RING_ROWS-1:0] walk_row_hot;
+  output wire [7:0] walk_lane_hot;
   output reg [ROW_PTR_W-1:0] row_free;
 
   // payload words and the framer's position
@@ -329,22 +335,16 @@ module ofg_msg_walk (
   // ==========================================================================
   // Beat and progress
   // ==========================================================================
-  reg     [3:0] taken_count;
-  reg     [3:0] land_count;
-  reg           cut_stop;
-  reg           all_taken;
-  reg           taken_before;
-  integer       n;
+  reg     cut_stop;
+  reg     all_taken;
+  reg     taken_before;
+  integer n;
 
   always @(*) begin
-    taken_count  = 4'd0;
-    land_count   = 4'd0;
     cut_stop     = 1'b0;
     all_taken    = remain <= SLOTS[P_W-1:0];
     taken_before = 1'b1;
     for (n = 0; n < SLOTS; n = n + 1) begin
-      taken_count = taken_count + {3'd0, taken[n]};
-      land_count  = land_count + {3'd0, lands[n]};
       if ((n < remain) && !taken[n]) begin
         all_taken = 1'b0;
       end
@@ -361,12 +361,62 @@ module ofg_msg_walk (
   wire normal_done = (all_taken || cut_stop) && last_arrived;
   wire need_ann = |lands;
 
+  // The walk position, landed count, row and one-hot copies are formed for
+  // every count of slots taken, and taken, a run from slot 0, selects one, so
+  // that the late byte count reaches no adder.
+  localparam [RING_ROWS-1:0] ROW_FIRST = 1;
+
+  wire [SLOTS+1:0] run = {1'b0, taken, 1'b1};
+  wire [SLOTS:0] count_hot = run[SLOTS:0] & ~run[SLOTS+1:1];
+  reg [3:0] land_upto[0:SLOTS];
+  reg hot;
+  reg [P_W-1:0] step_p;
+  reg [OFG_TPL_COUNT_W-1:0] step_landed;
+  reg [ROW_PTR_W-1:0] step_row;
+  reg [P_W-1:0] beat_p;
+  reg [OFG_TPL_COUNT_W-1:0] beat_landed;
+  reg [ROW_PTR_W-1:0] beat_row;
+  reg [RING_ROWS-1:0] beat_row_hot;
+  reg [7:0] beat_lane_hot;
+  integer entry_index;
+  integer taken_count;
+
+  always @(*) begin
+    land_upto[0] = 4'd0;
+    for (entry_index = 0; entry_index < SLOTS; entry_index = entry_index + 1) begin
+      land_upto[entry_index+1] = land_upto[entry_index] +
+          {3'd0, entry[entry_index][OFG_TPL_LAND_BIT]};
+    end
+  end
+
+  always @(*) begin
+    beat_p        = {P_W{1'b0}};
+    beat_landed   = {OFG_TPL_COUNT_W{1'b0}};
+    beat_row      = {ROW_PTR_W{1'b0}};
+    beat_row_hot  = {RING_ROWS{1'b0}};
+    beat_lane_hot = 8'd0;
+    for (taken_count = 0; taken_count <= SLOTS; taken_count = taken_count + 1) begin
+      hot           = count_hot[taken_count];
+      step_p        = cur_p + taken_count[P_W-1:0];
+      step_landed   = cur_landed + {2'd0, land_upto[taken_count]};
+      step_row      = cur_rb + {1'b0, step_p[5:3]};
+      beat_p        = beat_p | ({P_W{hot}} & step_p);
+      beat_landed   = beat_landed | ({OFG_TPL_COUNT_W{hot}} & step_landed);
+      beat_row      = beat_row | ({ROW_PTR_W{hot}} & step_row);
+      beat_row_hot  = beat_row_hot | ({RING_ROWS{hot}} & (ROW_FIRST << step_row[2:0]));
+      beat_lane_hot = beat_lane_hot | ({8{hot}} & (8'd1 << step_p[2:0]));
+    end
+  end
+
   wire go = normal && ist_ok && (!need_ann || ann_ready);
-  assign walk_step = go;
-  assign walk_p = cur_p + {2'd0, taken_count};
-  assign walk_landed = cur_landed + {2'd0, land_count};
-  assign walk_done   = cur_valid && (cur_eof ? (eof_valid && eof_ready) :
-                                     (cur_class == CL_NORMAL) ? (go && normal_done) : ist_ok);
+  assign walk_step     = go;
+  assign walk_p        = beat_p;
+  assign walk_landed   = beat_landed;
+  assign walk_row      = beat_row;
+  assign walk_row_hot  = beat_row_hot;
+  assign walk_lane_hot = beat_lane_hot;
+  assign walk_done     = cur_valid && (cur_eof ? (eof_valid && eof_ready) :
+                                       (cur_class == CL_NORMAL) ? (go && normal_done) : ist_ok);
 
   // rows behind the walk go back to the loader
   always @(posedge clk or negedge rst_n) begin
@@ -375,7 +425,7 @@ module ofg_msg_walk (
     end else if (walk_done && normal) begin
       row_free <= cur_rb + {1'b0, cur_rows};
     end else if (go) begin
-      row_free <= cur_rb + {1'b0, walk_p[5:3]};
+      row_free <= walk_row;
     end
   end
 
