@@ -559,21 +559,22 @@ module ofg_ist_record (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ist_fsb_map_valid  <= 1'b0;
-      ist_fsb_map_ctx    <= {OFG_CTX_W{1'b0}};
-      ist_fsb_map_slot   <= {OFG_SLOT_W{1'b0}};
-      ist_fsb_map_mapped <= 1'b0;
-      ist_fsb_map_enable <= 1'b0;
-      ist_fsb_map_rgroup <= {OFG_RGRP_W{1'b0}};
+      ist_fsb_map_valid <= 1'b0;
     end else begin
       ist_fsb_map_valid <= map_pick;
-      if (map_pick) begin
-        ist_fsb_map_ctx    <= map_ctx;
-        ist_fsb_map_slot   <= slot_q[map_ctx];
-        ist_fsb_map_mapped <= mapped_q[map_ctx];
-        ist_fsb_map_enable <= result_map && result_enable;
-        ist_fsb_map_rgroup <= result_map ? result_group : {OFG_RGRP_W{1'b0}};
-      end
+    end
+  end
+
+  // The result fields are qualified by ist_fsb_map_valid and are not reset,
+  // so they map to the stronger flops without a reset pin, which reach their
+  // ports within the 280 ps of the port budget.
+  always @(posedge clk) begin
+    if (map_pick) begin
+      ist_fsb_map_ctx    <= map_ctx;
+      ist_fsb_map_slot   <= slot_q[map_ctx];
+      ist_fsb_map_mapped <= mapped_q[map_ctx];
+      ist_fsb_map_enable <= result_map && result_enable;
+      ist_fsb_map_rgroup <= result_map ? result_group : {OFG_RGRP_W{1'b0}};
     end
   end
 
