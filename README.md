@@ -87,11 +87,13 @@ runs are given in the Implementation Notes, sections 1, 2 and 3.
 Every unit is laid out alone by `make pnr PNR_UNITS=<unit>` from one config
 and one SDC, ofg_msg and ofg_cmp at the reduced sizes of the Size column. WC
 is the slow corner and BC the fast corner. The Budgets column names the
-commit of the port budget table a layout was timed against. ofg_mdl and
-ofg_csr were laid out against earlier tables, and their layouts are no
-longer kept, so `PNR_RETIME=1 make pnr` cannot time them against the current
-table (commit c6d0c8a). The last column names earlier layouts, which no longer
-count.
+commit of the port budget table a layout was timed against. The table of
+commit e6c2082 differs from that of commit c6d0c8a only in the rows of
+`fsb_cmp_push_start` and `fsb_cmp_push_len`, so a layout against either
+counts for every unit but ofg_fsb and ofg_cmp. ofg_csr was laid out against
+an earlier table, and its layout is no longer kept, so `PNR_RETIME=1 make pnr`
+cannot time it against the current one. The last column names earlier
+layouts, which no longer count.
 
 | Unit | Size | Laid out on | Budgets | Cells | Unrouted nets | Router DRC | Setup / hold WC | Setup / hold BC | Result | Earlier layout |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -103,7 +105,7 @@ count.
 | ofg_acc | full | c6d0c8a | c6d0c8a | 22,683 | 0 | 0 | +22.0 / +54.6 ps | +140.1 / +21.8 ps | pass | 9404cdd passed, RTL changed since |
 | ofg_trg | full | 5257cbf | c6d0c8a | 34,271 | 0 | 0 | −3.2 / +69.0 ps | +109.5 / +22.3 ps | missed WC setup (pnr::ofg_trg) | 04c83a6 passed against the table of that commit (+1.8 ps) |
 | ofg_log | full | ee435db | c6d0c8a | 6,451 | 0 | 0 | +76.8 / +18.8 ps | +170.6 / +17.6 ps | pass | 85db333 passed with the same figures |
-| ofg_mdl | full | e3d2f7b | e3d2f7b | 48,521 | 0 | 0 | +20.1 / +47.4 ps | +115.0 / +27.3 ps | pass | 3317cb2, RTL changed since |
+| ofg_mdl | full | 1e36425 | c6d0c8a | 48,521 | 0 | 0 | +18.7 / +38.0 ps | +113.1 / +25.8 ps | pass | e3d2f7b passed against an earlier table |
 | ofg_csr | full | b4e15b4 | b368d2f | 39,607 | 0 | 0 | +68.3 / +39.1 ps | +153.0 / +21.1 ps | pass | 94ad3db, RTL changed since |
 
 ## 5. Release and known issues
