@@ -52,7 +52,8 @@ EXTERNAL_OUT = 768
 # A bus of more than this many bits leaves its driver over a long stretch of
 # die edge, through wire and buffers that unit synthesis does not see. Its
 # receiver keeps what its own netlist needs after the port, and the driver
-# gets the rest of the cycle.
+# gets the rest of the cycle. The other nets of its interface take the same
+# rule.
 WIDE = 512
 
 UNITS = ["ofg_rx", "ofg_msg", "ofg_ist", "ofg_fsb", "ofg_cmp", "ofg_acc",
@@ -333,15 +334,26 @@ def top_wiring():
 # Budgets
 # ============================================================================
 def wide_nets(netlists, wiring):
-    """Returns {net: bits} for nets between units wider than WIDE."""
+    """Returns {net: bits} for the nets of interfaces with a bus wider than WIDE.
+
+    An interface is the set of a unit's outputs that share a name up to the
+    last underscore (fsb_cmp_push_*). Its narrow nets leave over the same edge
+    as its wide bus, so they take the same rule. The bits are the widest bus.
+    """
     result = {}
     for unit, ports in wiring.items():
         if unit not in netlists:
             continue
-        for port, net in ports.items():
-            info = netlists[unit]["ports"].get(port)
-            if net and info and info["direction"] == "output" and len(info["bits"]) > WIDE:
-                result[net] = len(info["bits"])
+        outputs = {port: net for port, net in ports.items() if net
+                   and netlists[unit]["ports"].get(port, {}).get("direction") == "output"}
+        widths = {port: len(netlists[unit]["ports"][port]["bits"]) for port in outputs}
+        for port, bits in widths.items():
+            if bits <= WIDE:
+                continue
+            prefix = port[:port.rindex("_") + 1]
+            for member, net in outputs.items():
+                if member.startswith(prefix):
+                    result[net] = max(result.get(net, 0), bits)
     return result
 
 

@@ -1,6 +1,6 @@
 # ============================================================================
 # ofg_fsb_io.tcl
-# Pin region of the ofg_fsb decision stream
+# Pin regions of ofg_fsb pass-through paths
 # ============================================================================
 
 # The decision inputs reach fsb_trg_* through logic and no register, inside
@@ -24,3 +24,15 @@ set first [format %.3f [expr {$middle - $stream_span / 2}]]
 set last [format %.3f [expr {$middle + $stream_span / 2}]]
 
 set_io_pin_constraint -region bottom:$first-$last -pin_names $stream_ports
+
+# cmp_fsb_ready passes through one gate to both announce readies, inside
+# 200 ps. In the fourth layout the pin of fsb_ist_ann_ready lay on the far
+# edge from cmp_fsb_ready and the path missed by 128 ps, so the three pins
+# share a short stretch of the top edge.
+set ready_ports [get_ports {cmp_fsb_ready fsb_msg_ann_ready fsb_ist_ann_ready}]
+if {[llength $ready_ports] != 3} {
+  error "ofg_fsb_io.tcl: announce ready ports not found"
+}
+set ready_first [format %.3f [expr {$middle - 4.0}]]
+set ready_last [format %.3f [expr {$middle + 4.0}]]
+set_io_pin_constraint -region top:$ready_first-$ready_last -pin_names $ready_ports

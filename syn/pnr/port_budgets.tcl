@@ -172,12 +172,12 @@ set ofg_port_budgets {
   ofg_fsb  cmp_fsb_ready                input    560 -
   ofg_fsb  fsb_acc_abort_ctx            output  2240 flop/207
   ofg_fsb  fsb_acc_abort_valid          output  2280 flop/184
-  ofg_fsb  fsb_cmp_push_bank            output  2320 flop/156
-  ofg_fsb  fsb_cmp_push_cny             output  2240 flop/216
-  ofg_fsb  fsb_cmp_push_ctx             output  2320 flop/156
+  ofg_fsb  fsb_cmp_push_bank            output   800 flop/156
+  ofg_fsb  fsb_cmp_push_cny             output   800 flop/216
+  ofg_fsb  fsb_cmp_push_ctx             output   800 flop/156
   ofg_fsb  fsb_cmp_push_len             output   920 flop/277
   ofg_fsb  fsb_cmp_push_start           output   800 flop/218
-  ofg_fsb  fsb_cmp_push_valid           output  2320 flop/156
+  ofg_fsb  fsb_cmp_push_valid           output   800 flop/156
   ofg_fsb  fsb_ctx_alloc_bank           output  2320 flop/156
   ofg_fsb  fsb_ctx_alloc_ctx            output  2240 flop/222
   ofg_fsb  fsb_ctx_alloc_live           output  2200 flop/234
@@ -289,12 +289,12 @@ set ofg_port_budgets {
   ofg_cmp  cmp_fsb_busy                 output  1800 flop/578
   ofg_cmp  cmp_fsb_ready                output  2320 flop/156
   ofg_cmp  cmp_pw_ready                 output  2160 flop/280
-  ofg_cmp  fsb_cmp_push_bank            input    560 -
-  ofg_cmp  fsb_cmp_push_cny             input    640 -
-  ofg_cmp  fsb_cmp_push_ctx             input    560 -
+  ofg_cmp  fsb_cmp_push_bank            input   2080 wide/2048,need/20
+  ofg_cmp  fsb_cmp_push_cny             input   2080 wide/2048,need/171
+  ofg_cmp  fsb_cmp_push_ctx             input   2080 wide/2048,need/20
   ofg_cmp  fsb_cmp_push_len             input   1960 wide/2048,need/450
-  ofg_cmp  fsb_cmp_push_start           input   2080 wide/1792,need/245
-  ofg_cmp  fsb_cmp_push_valid           input    560 -
+  ofg_cmp  fsb_cmp_push_start           input   2080 wide/2048,need/245
+  ofg_cmp  fsb_cmp_push_valid           input   2080 wide/2048,need/244
   ofg_cmp  fsb_ctx_alloc_bank           input    560 -
   ofg_cmp  fsb_ctx_alloc_ctx            input    640 -
   ofg_cmp  fsb_ctx_alloc_live           input    680 -
