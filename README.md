@@ -88,9 +88,9 @@ Every unit is laid out alone by `make pnr PNR_UNITS=<unit>` from one config
 and one SDC, ofg_msg and ofg_cmp at the reduced sizes of the Size column. WC
 is the slow corner and BC the fast corner. The Budgets column names the
 commit of the port budget table a layout was timed against. The table of
-commit e6c2082 differs from that of commit c6d0c8a only in the rows of
-`fsb_cmp_push_start` and `fsb_cmp_push_len`, so a layout against either
-counts for every unit but ofg_fsb and ofg_cmp. ofg_csr was laid out against
+commit b00e8bf differs from that of commit c6d0c8a only in the rows of the
+`fsb_cmp_push_*` outputs, so a layout against either counts for every unit
+but ofg_fsb and ofg_cmp. ofg_csr was laid out against
 an earlier table, and its layout is no longer kept, so `PNR_RETIME=1 make pnr`
 cannot time it against the current one. The last column names earlier
 layouts, which no longer count.
