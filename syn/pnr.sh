@@ -111,11 +111,13 @@ declare -A hold_margin=(
   [ofg_trg]=40
 )
 
-# Routed paths to ist_fsb_map_enable (commit 8822073) and msg_fsb_ann_feat
-# (commit e50b64d) missed setup by 2 and 12 ps. Repair stops at zero slack, so
+# Routed paths to ist_fsb_map_enable (commit 8822073), msg_fsb_ann_feat
+# (commit e50b64d) and the log outputs of ofg_fsb (commit e6c2082) missed
+# setup by 2, 12 and 3 ps. Repair stops at zero slack, so
 # these units get a 20 ps margin for the wires of detailed routing, as hold
 # has everywhere.
 declare -A setup_margin=(
+  [ofg_fsb]=20
   [ofg_ist]=20
   [ofg_msg]=20
 )

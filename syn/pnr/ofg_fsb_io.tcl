@@ -25,14 +25,23 @@ set last [format %.3f [expr {$middle + $stream_span / 2}]]
 
 set_io_pin_constraint -region bottom:$first-$last -pin_names $stream_ports
 
-# cmp_fsb_ready passes through one gate to both announce readies, inside
-# 200 ps. In the fourth layout the pin of fsb_ist_ann_ready lay on the far
-# edge from cmp_fsb_ready and the path missed by 128 ps, so the three pins
-# share a short stretch of the top edge.
-set ready_ports [get_ports {cmp_fsb_ready fsb_msg_ann_ready fsb_ist_ann_ready}]
-if {[llength $ready_ports] != 3} {
-  error "ofg_fsb_io.tcl: announce ready ports not found"
+# Two more inputs pass through a gate or two to an output within 200 to
+# 280 ps. In the fourth layout the pins of fsb_ist_ann_ready and
+# fsb_mdl_cny_alloc_ready lay far from their inputs and missed by 83 and
+# 13 ps, so each pass-through gets its pins on one short stretch of the top
+# edge.
+set pass_groups {
+  {cmp_fsb_ready fsb_msg_ann_ready fsb_ist_ann_ready}
+  {msg_fsb_alloc_valid fsb_mdl_cny_alloc_ready}
 }
-set ready_first [format %.3f [expr {$middle - 4.0}]]
-set ready_last [format %.3f [expr {$middle + 4.0}]]
-set_io_pin_constraint -region top:$ready_first-$ready_last -pin_names $ready_ports
+set offset -12.0
+foreach names $pass_groups {
+  set group [get_ports $names]
+  if {[llength $group] != [llength $names]} {
+    error "ofg_fsb_io.tcl: pass-through ports $names not found"
+  }
+  set group_first [format %.3f [expr {$middle + $offset}]]
+  set group_last [format %.3f [expr {$middle + $offset + 8.0}]]
+  set_io_pin_constraint -region top:$group_first-$group_last -pin_names $group
+  set offset [expr {$offset + 16.0}]
+}
