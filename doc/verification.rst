@@ -724,7 +724,7 @@ were written and not yet freed.
 ==========
 
 The figures in the table were measured by ``make coverage`` in the
-clean-clone CI run of commit 1161ac7, over every suite (523 tests, of which
+clean-clone CI run of commit 9a63a6e, over every suite (533 tests, of which
 the twelve tests listed as known issues failed) on Verilator 5.052. Every
 unit meets 90 % of lines and branches, and all 52 cover points were hit.
 
@@ -753,8 +753,8 @@ unit meets 90 % of lines and branches, and all 52 cover points were hit.
      - 100.0 % (6 of 6)
      - 100.0 % (6 of 6)
    * - ist
-     - 99.7 % (618 of 620)
-     - 99.6 % (766 of 769)
+     - 99.7 % (614 of 616)
+     - 99.6 % (762 of 765)
    * - log
      - 100.0 % (138 of 138)
      - 100.0 % (78 of 78)
@@ -762,14 +762,14 @@ unit meets 90 % of lines and branches, and all 52 cover points were hit.
      - 99.9 % (744 of 745)
      - 99.7 % (304 of 305)
    * - msg
-     - 99.1 % (791 of 798)
-     - 97.7 % (339 of 347)
+     - 99.2 % (827 of 834)
+     - 97.9 % (371 of 379)
    * - rx
-     - 100.0 % (332 of 332)
-     - 99.8 % (413 of 414)
+     - 100.0 % (378 of 378)
+     - 99.8 % (470 of 471)
    * - trg
-     - 97.9 % (137 of 140)
-     - 97.7 % (168 of 172)
+     - 100.0 % (129 of 129)
+     - 100.0 % (163 of 163)
 
 Verilator places line points on procedural blocks and branch points on
 ``if``, ``case`` and ``?:`` arms. Continuous assignments carry no point, and
@@ -781,13 +781,11 @@ these:
 * msg: a message record made at the last word of a frame while the record
   slot is busy, and a record that fires while an end is still pending to ist,
   whose control and data registers each count as lines.
-* trg: the confirm prefetch with one entry queued.
 * cmp: a constant function of the resolve stage that runs only at
   elaboration, and a profile write offered twice in a row.
 
-The coverage run took 35 minutes of the CI run, whose wall time of 39 minutes
-included the layouts of ofg_mdl and ofg_ist and test builds on the same
-8-core machine. Its compiler objects came from the cache of earlier runs on
+The coverage run took 58 minutes of the CI run, whose wall time of 64 minutes
+included the layout of ofg_cmp on the same 8-core machine. Its compiler objects came from the cache of earlier runs on
 that machine, which ``.ci/run`` keeps outside HOME.
 
 8. Formal proofs

@@ -63,20 +63,20 @@ Verification Plan, section 12.1.
 
 | Target | Requirement | Measured | Commit | Make target |
 | --- | --- | --- | --- | --- |
-| Latency, up to 32 trees | 16 cycles, when no feature drives more than 512 nodes | Missed at the node limit. The worst is 19 cycles on 16 and 32 trees for isolated messages and 20 on 32 trees for 32- to 60-byte messages back to back, and 18 isolated and 19 back to back on 32 trees when four derived features of 504 nodes follow a key in the type byte's data item. Messages shorter than 32 bytes back to back take up to 86 cycles on 16 trees with payload stalls | 3d78b39 | `make test` (top.test_latency_limit, top.test_latency, top.test_latency_short) |
-| Latency, 64 or 128 trees | 20 cycles, when no feature drives more than 512 nodes | Missed at the node limit. The worst is 21 cycles on 128 trees for isolated messages, and 23 on 128 trees and 21 on 64 trees for 32- to 60-byte messages back to back. Messages shorter than 32 bytes back to back take up to 28 cycles on 128 trees | 3d78b39 | `make test` (top.test_latency_limit, top.test_latency, top.test_latency_short) |
-| Throughput | full line rate of 32-byte messages in maximum-size datagrams under the largest profile, no drops | 4.55 to 4.56 cycles per message decided against 4.58 arriving, with no datagram dropped, on all four line-rate profiles | 1161ac7 | `make test` (top.test_throughput) |
+| Latency, up to 32 trees | 16 cycles, when no feature drives more than 512 nodes | Missed at the node limit. The worst is 19 cycles on 16 and 32 trees for isolated messages and 20 on 32 trees for 32- to 60-byte messages back to back, and 18 isolated and 19 back to back on 32 trees when four derived features of 504 nodes follow a key in the type byte's data item. Messages shorter than 32 bytes back to back take up to 86 cycles on 16 trees with payload stalls | 9a63a6e | `make test` (top.test_latency_limit, top.test_latency, top.test_latency_short) |
+| Latency, 64 or 128 trees | 20 cycles, when no feature drives more than 512 nodes | Missed at the node limit. The worst is 21 cycles on 128 trees for isolated messages, and 23 on 128 trees and 21 on 64 trees for 32- to 60-byte messages back to back. Messages shorter than 32 bytes back to back take up to 28 cycles on 128 trees | 9a63a6e | `make test` (top.test_latency_limit, top.test_latency, top.test_latency_short) |
+| Throughput | full line rate of 32-byte messages in maximum-size datagrams under the largest profile, no drops | 4.55 to 4.56 cycles per message decided against 4.58 arriving, with no datagram dropped, on all four line-rate profiles | 9a63a6e | `make test` (top.test_throughput) |
 | Swap safety | 1,000 commits under full load, no message under mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages in 3 min 51 s, with every trigger's epoch and score equal to the model's under its bank and no datagram dropped | 8822073 | `make swap` (top.test_swap_safety) |
-| Exactness | every score bit-exact against the model | Bit-exact for all four shapes. The model's scores equal those of onnxruntime's tree-ensemble regressor | 1161ac7 | `make test` (top.test_eval_scores, top.test_smoke, model.test_onnx) |
-| Regulation | at most σ + ρt triggers in any t cycles over the regulator sweep | Every σ from 1 to 16 at both rates within its bound, in the group and the global sweep, with `tready` free and with it held low about a third of the cycles | f9642ac | `make test` (top.test_regulators) |
-| Coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | Met by every unit over 523 tests, with lines from 97.9% (trg) to 100%, branches from 97.7% (msg and trg) to 100%, and 52 of 52 cover points of the Verification Plan, section 6 | 1161ac7 | `make coverage` |
-| Formal | one epoch per message, early decisions that agree with the full score and at most σ + ρt triggers at two trees of depth 2, and at small sizes ordering, exclusive ownership, nothing lost or duplicated and progress within a bound | 19 passed, 17 of them unbounded. The carry-save tree is proved complete at 4 operands and level by level at its full 32 operands of 22 bits, with no wrap of its sum. The proofs cover order and no loss or duplication in three FIFOs and the command queue, bank and context ownership, a log record at the FIFO head within two cycles, no trigger or confirm newly presented during a halt on ofg_trg at full size, and the wraps of the statistics counters, the epoch and the 64-bit cycle count read as CYCLE_LO then CYCLE_HI | 1161ac7 | `make formal` |
-| Mutants | 30 one-line faults, half in control logic, every survivor caught or proved equivalent, at most two waived | 30 rows, all passed and none waived. 16 are in control and 14 in data, because a row redrawn for a removed data line came out as control. M31 is proved equivalent by eqy, which CI does not run, and M37 by the proof fsb_mapped | 1161ac7 | `make mutants` |
-| Lint and elaboration | Verilator -Wall and slang with every waiver given a reason, no unintended latch, loop, undriven or multiply driven net | Passed | 1161ac7 | `make lint`, `make elab` |
+| Exactness | every score bit-exact against the model | Bit-exact for all four shapes. The model's scores equal those of onnxruntime's tree-ensemble regressor | 9a63a6e | `make test` (top.test_eval_scores, top.test_smoke, model.test_onnx) |
+| Regulation | at most σ + ρt triggers in any t cycles over the regulator sweep | Every σ from 1 to 16 at both rates within its bound, in the group and the global sweep, with `tready` free and with it held low about a third of the cycles | 9a63a6e | `make test` (top.test_regulators) |
+| Coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | Met by every unit over 533 tests, with lines from 98.8% (fsb) to 100%, branches from 97.9% (msg) to 100%, and 52 of 52 cover points of the Verification Plan, section 6 | 9a63a6e | `make coverage` |
+| Formal | one epoch per message, early decisions that agree with the full score and at most σ + ρt triggers at two trees of depth 2, and at small sizes ordering, exclusive ownership, nothing lost or duplicated and progress within a bound | 19 passed, 17 of them unbounded. The carry-save tree is proved complete at 4 operands and level by level at its full 32 operands of 22 bits, with no wrap of its sum. The proofs cover order and no loss or duplication in three FIFOs and the command queue, bank and context ownership, a log record at the FIFO head within two cycles, no trigger or confirm newly presented during a halt on ofg_trg at full size, and the wraps of the statistics counters, the epoch and the 64-bit cycle count read as CYCLE_LO then CYCLE_HI | 9a63a6e | `make formal` |
+| Mutants | 30 one-line faults, half in control logic, every survivor caught or proved equivalent, at most two waived | 30 rows, all passed and none waived. 16 are in control and 14 in data, because a row redrawn for a removed data line came out as control. M31 is proved equivalent by eqy, which CI does not run, and M37 by the proof fsb_mapped | 9a63a6e | `make mutants` |
+| Lint and elaboration | Verilator -Wall and slang with every waiver given a reason, no unintended latch, loop, undriven or multiply driven net | Passed | 9a63a6e | `make lint`, `make elab` |
 | Bank protocol models | each model within five minutes, what it leaves out stated | Four models pass, the largest with 3,470,816 states in 166 s. Their checks and omissions are given in the Interface Specification, section 11.5 | b4472b2 | `make model` |
-| CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | 638 passed and 0 failed, with 12 failing tests listed as known issues, on a clean clone with an empty HOME. The run took 3,359 s beside a layout and a gate-level run, and test ended at 1,932 s, so both aims were missed. The CI run of commit 2065f71 took 1,489 s in all | 1161ac7 | `make ci` |
+| CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | 648 passed and 0 failed, with 12 failing tests listed as known issues, on a clean clone with an empty HOME. The run took 3,812 s beside a layout, and test ended at 2,669 s, so both aims were missed. The CI run of commit 2065f71 took 1,489 s in all | 9a63a6e | `make ci` |
 | Synthesis | the full-size design synthesized and timed at 390.625 MHz | 2,836,204 cells and 280 macros with no negative setup slack. The worst setup slack is +279.8 ps inside a unit and +357.1 ps between units, and hold is +5.3 ps before layout | e3d2f7b | `make synth` |
-| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | Missed. ofg_cmp, ofg_acc and ofg_log pass against the current per-net port budgets, and ofg_mdl and ofg_csr passed against earlier tables. ofg_trg, ofg_rx, ofg_ist and ofg_msg miss WC setup by 3.2, 29.3, 8.2 and 12.9 ps, and ofg_fsb by 649.7 ps after clock-tree synthesis at its wide outputs to ofg_cmp. Section 4 gives the figures of every unit | Per unit | `make pnr` |
+| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | Missed. ofg_cmp, ofg_acc, ofg_log and ofg_mdl pass against the current per-net port budgets, and ofg_csr passed against an earlier table. ofg_fsb misses WC setup by 83.0 ps, and ofg_trg, ofg_rx, ofg_ist and ofg_msg by 3.2, 29.3, 8.2 and 12.9 ps on RTL that has changed since for timing. Section 4 gives the figures of every unit | Per unit | `make pnr` |
 | Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | All ten unit reset checks passed (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passed with nine unit netlists and ofg_cmp as RTL, in 55 min beside a layout, a CI run and a coverage run. The full netlist has not been simulated (gls::cmp_full_size) | 5c20404 | `make gls` |
 
 The synthesis figures of every unit, the layout settings and the gate-level
@@ -101,7 +101,7 @@ layouts, which no longer count.
 | ofg_msg | `LANDINGS 1 TYPES 2` | c6d0c8a | c6d0c8a | 47,951 | 0 | 0 | −12.9 / +38.0 ps | +78.9 / +23.5 ps | missed WC setup (pnr::ofg_msg) | e50b64d missed WC setup by 11.5 ps, 2065f71 by 166.1 ps, RTL changed since |
 | ofg_ist | full | 3d78b39 | 3d78b39 | 60,557 | 0 | 0 | −8.2 / +29.1 ps | +125.1 / +18.1 ps | missed WC setup at one output after two attempts (pnr::ofg_ist) | 8822073 missed WC setup by 2.0 ps at the same output |
 | ofg_fsb | full | e6c2082 | e6c2082 | 17,961 | 0 | 0 | −83.0 / +34.1 ps | +21.2 / +4.9 ps | missed WC setup at 22 endpoints (pnr::ofg_fsb) | c6d0c8a stopped at −649.7 ps after clock-tree synthesis, 03edd11 at −651.4 ps after global routing, 456b5d0 missed |
-| ofg_cmp | `GROUPS 1 LANES 4` | c6d0c8a | c6d0c8a | 36,717 | 0 | 0 | +17.6 / +29.8 ps | +168.3 / +22.7 ps | pass | 9e4ce64 stopped in detailed routing |
+| ofg_cmp | `GROUPS 1 LANES 4` | 7a13b4f | b00e8bf | 36,717 | 0 | 0 | +11.7 / +20.7 ps | +121.0 / +18.7 ps | pass | c6d0c8a passed against the table of that commit, 9e4ce64 stopped in detailed routing |
 | ofg_acc | full | c6d0c8a | c6d0c8a | 22,683 | 0 | 0 | +22.0 / +54.6 ps | +140.1 / +21.8 ps | pass | 9404cdd passed, RTL changed since |
 | ofg_trg | full | 5257cbf | c6d0c8a | 34,271 | 0 | 0 | −3.2 / +69.0 ps | +109.5 / +22.3 ps | missed WC setup (pnr::ofg_trg) | 04c83a6 passed against the table of that commit (+1.8 ps) |
 | ofg_log | full | ee435db | c6d0c8a | 6,451 | 0 | 0 | +76.8 / +18.8 ps | +170.6 / +17.6 ps | pass | 85db333 passed with the same figures |
