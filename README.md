@@ -100,7 +100,7 @@ layouts, which no longer count.
 | ofg_rx | full | c6d0c8a | c6d0c8a | 7,775 | 0 | 0 | −29.3 / +29.0 ps | +157.4 / +17.0 ps | missed WC setup at rx_msg_valid (pnr::ofg_rx) | 1b4b1b1 passed, RTL changed since |
 | ofg_msg | `LANDINGS 1 TYPES 2` | c6d0c8a | c6d0c8a | 47,951 | 0 | 0 | −12.9 / +38.0 ps | +78.9 / +23.5 ps | missed WC setup (pnr::ofg_msg) | e50b64d missed WC setup by 11.5 ps, 2065f71 by 166.1 ps, RTL changed since |
 | ofg_ist | full | 3d78b39 | 3d78b39 | 60,557 | 0 | 0 | −8.2 / +29.1 ps | +125.1 / +18.1 ps | missed WC setup at one output after two attempts (pnr::ofg_ist) | 8822073 missed WC setup by 2.0 ps at the same output |
-| ofg_fsb | full | e6c2082 | e6c2082 | 17,961 | 0 | 0 | −83.0 / +34.1 ps | +21.2 / +4.9 ps | missed WC setup at 22 endpoints (pnr::ofg_fsb) | c6d0c8a stopped at −649.7 ps after clock-tree synthesis, 03edd11 at −651.4 ps after global routing, 456b5d0 missed |
+| ofg_fsb | full | e6c2082 | e6c2082 | 17,961 | 0 | 0 | −83.0 / +34.1 ps | +21.2 / +4.9 ps | missed WC setup at 22 endpoints (pnr::ofg_fsb) | 041a14d stopped at −293.4 ps after clock-tree synthesis, c6d0c8a at −649.7 ps, 03edd11 at −651.4 ps after global routing, 456b5d0 missed |
 | ofg_cmp | `GROUPS 1 LANES 4` | 7a13b4f | b00e8bf | 36,717 | 0 | 0 | +11.7 / +20.7 ps | +121.0 / +18.7 ps | pass | c6d0c8a passed against the table of that commit, 9e4ce64 stopped in detailed routing |
 | ofg_acc | full | c6d0c8a | c6d0c8a | 22,683 | 0 | 0 | +22.0 / +54.6 ps | +140.1 / +21.8 ps | pass | 9404cdd passed, RTL changed since |
 | ofg_trg | full | 5257cbf | c6d0c8a | 34,271 | 0 | 0 | −3.2 / +69.0 ps | +109.5 / +22.3 ps | missed WC setup (pnr::ofg_trg) | 04c83a6 passed against the table of that commit (+1.8 ps) |
