@@ -78,9 +78,14 @@ declare -A macro_placement=(
 #
 # ofg_msg has ten of the same register files, which the macro placer packs in
 # rows 4 um apart, so it gets the same clusters.
+#
+# In the layout of ofg_rx on commit 34785f2, detailed placement after CTS
+# found no legal site for one dummy load that CTS had added to balance the
+# tree, and the flow stopped, so ofg_rx gets no dummy loads.
 declare -A cts_args=(
   [ofg_fsb]="-sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 -macro_clustering_max_diameter 10"
   [ofg_msg]="-sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 -macro_clustering_max_diameter 10"
+  [ofg_rx]="-sink_clustering_enable -repair_clock_nets -dont_use_dummy_load"
 )
 
 # The ofg_fsb ports from acc_fsb_dec_* to fsb_trg_* pass through logic and no
