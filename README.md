@@ -76,7 +76,7 @@ Verification Plan, section 12.1.
 | Bank protocol models | each model within five minutes, what it leaves out stated | Four models pass, the largest with 3,470,816 states in 166 s. Their checks and omissions are given in the Interface Specification, section 11.5 | b4472b2 | `make model` |
 | CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | 648 passed and 0 failed, with 12 failing tests listed as known issues, on a clean clone with an empty HOME. The run took 3,812 s beside a layout, and test ended at 2,669 s, so both aims were missed. The CI run of commit 2065f71 took 1,489 s in all | 9a63a6e | `make ci` |
 | Synthesis | the full-size design synthesized and timed at 390.625 MHz | 2,836,204 cells and 280 macros with no negative setup slack. The worst setup slack is +279.8 ps inside a unit and +357.1 ps between units, and hold is +5.3 ps before layout | e3d2f7b | `make synth` |
-| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | Missed. ofg_cmp, ofg_acc, ofg_log and ofg_mdl pass against the current per-net port budgets, and ofg_csr passed against an earlier table. ofg_fsb misses setup by 131.0 ps at the slow corner and 25.6 ps at the fast corner in its sixth attempt, and ofg_trg, ofg_rx, ofg_ist and ofg_msg by 3.2, 29.3, 8.2 and 12.9 ps on RTL that has changed since for timing. Section 4 gives the figures of every unit | Per unit | `make pnr` |
+| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | Missed. ofg_cmp, ofg_acc, ofg_log, ofg_mdl and ofg_trg pass against the current per-net port budgets, and ofg_csr passed against an earlier table. ofg_fsb misses setup by 131.0 ps at the slow corner and 25.6 ps at the fast corner in its sixth attempt, and ofg_rx, ofg_ist and ofg_msg by 29.3, 8.2 and 12.9 ps on RTL that has changed since for timing. Section 4 gives the figures of every unit | Per unit | `make pnr` |
 | Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | All ten unit reset checks passed (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passed with nine unit netlists and ofg_cmp as RTL, in 55 min beside a layout, a CI run and a coverage run. The full netlist has not been simulated (gls::cmp_full_size) | 5c20404 | `make gls` |
 
 The synthesis figures of every unit, the layout settings and the gate-level
@@ -103,7 +103,7 @@ layouts, which no longer count.
 | ofg_fsb | full | 34785f2 | b00e8bf | 17,961 | 0 | 0 | −131.0 / +36.5 ps | −25.6 / +12.0 ps | missed setup at 13 endpoints (pnr::ofg_fsb) | e6c2082 missed WC setup by 83.0 ps, 041a14d stopped at −293.4 ps after clock-tree synthesis, c6d0c8a at −649.7 ps, 03edd11 at −651.4 ps after global routing, 456b5d0 missed |
 | ofg_cmp | `GROUPS 1 LANES 4` | 7a13b4f | b00e8bf | 36,717 | 0 | 0 | +11.7 / +20.7 ps | +121.0 / +18.7 ps | pass | c6d0c8a passed against the table of that commit, 9e4ce64 stopped in detailed routing |
 | ofg_acc | full | c6d0c8a | c6d0c8a | 22,683 | 0 | 0 | +22.0 / +54.6 ps | +140.1 / +21.8 ps | pass | 9404cdd passed, RTL changed since |
-| ofg_trg | full | 5257cbf | c6d0c8a | 34,271 | 0 | 0 | −3.2 / +69.0 ps | +109.5 / +22.3 ps | missed WC setup (pnr::ofg_trg) | 04c83a6 passed against the table of that commit (+1.8 ps) |
+| ofg_trg | full | 34785f2 | b00e8bf | 33,571 | 0 | 0 | +18.7 / +67.8 ps | +116.7 / +26.4 ps | pass | 5257cbf missed WC setup by 3.2 ps against the table of c6d0c8a, RTL changed since |
 | ofg_log | full | ee435db | c6d0c8a | 6,451 | 0 | 0 | +76.8 / +18.8 ps | +170.6 / +17.6 ps | pass | 85db333 passed with the same figures |
 | ofg_mdl | full | 1e36425 | c6d0c8a | 48,521 | 0 | 0 | +18.7 / +38.0 ps | +113.1 / +25.8 ps | pass | e3d2f7b passed against an earlier table |
 | ofg_csr | full | b4e15b4 | b368d2f | 39,607 | 0 | 0 | +68.3 / +39.1 ps | +153.0 / +21.1 ps | pass | 94ad3db, RTL changed since |
