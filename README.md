@@ -98,8 +98,8 @@ layouts, which no longer count.
 | Unit | Size | Laid out on | Budgets | Cells | Unrouted nets | Router DRC | Setup / hold WC | Setup / hold BC | Result | Earlier layout |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | ofg_rx | full | 86ed2c3 | b00e8bf | 8,342 | 0 | 0 | +81.2 / +27.5 ps | +172.7 / +22.1 ps | pass | 34785f2 stopped in CTS, c6d0c8a missed WC setup by 29.3 ps, RTL changed since |
-| ofg_msg | `LANDINGS 1 TYPES 2` | c6d0c8a | c6d0c8a | 47,951 | 0 | 0 | −12.9 / +38.0 ps | +78.9 / +23.5 ps | missed WC setup (pnr::ofg_msg) | e50b64d missed WC setup by 11.5 ps, 2065f71 by 166.1 ps, RTL changed since |
-| ofg_ist | full | 3d78b39 | 3d78b39 | 60,557 | 0 | 0 | −8.2 / +29.1 ps | +125.1 / +18.1 ps | missed WC setup at one output after two attempts (pnr::ofg_ist) | 8822073 missed WC setup by 2.0 ps at the same output |
+| ofg_msg | `LANDINGS 1 TYPES 2` | c6d0c8a | c6d0c8a | 47,951 | 0 | 0 | −12.9 / +38.0 ps | +78.9 / +23.5 ps | missed WC setup (pnr::ofg_msg), RTL changed since | e50b64d missed WC setup by 11.5 ps, 2065f71 by 166.1 ps, RTL changed since |
+| ofg_ist | full | 3d78b39 | 3d78b39 | 60,557 | 0 | 0 | −8.2 / +29.1 ps | +125.1 / +18.1 ps | missed WC setup at one output after two attempts (pnr::ofg_ist), RTL changed since | 8822073 missed WC setup by 2.0 ps at the same output |
 | ofg_fsb | full | 34785f2 | b00e8bf | 17,961 | 0 | 0 | −131.0 / +36.5 ps | −25.6 / +12.0 ps | missed setup at 13 endpoints (pnr::ofg_fsb) | e6c2082 missed WC setup by 83.0 ps, 041a14d stopped at −293.4 ps after clock-tree synthesis, c6d0c8a at −649.7 ps, 03edd11 at −651.4 ps after global routing, 456b5d0 missed |
 | ofg_cmp | `GROUPS 1 LANES 4` | 7a13b4f | b00e8bf | 36,717 | 0 | 0 | +11.7 / +20.7 ps | +121.0 / +18.7 ps | pass | c6d0c8a passed against the table of that commit, 9e4ce64 stopped in detailed routing |
 | ofg_acc | full | c6d0c8a | c6d0c8a | 22,683 | 0 | 0 | +22.0 / +54.6 ps | +140.1 / +21.8 ps | pass | 9404cdd passed, RTL changed since |
