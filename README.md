@@ -76,7 +76,7 @@ Verification Plan, section 12.1.
 | Bank protocol models | each model within five minutes, what it leaves out stated | Four models pass, the largest with 3,470,816 states in 166 s. Their checks and omissions are given in the Interface Specification, section 11.5 | b4472b2 | `make model` |
 | CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | 648 passed and 0 failed, with 12 failing tests listed as known issues, on a clean clone with an empty HOME. The run took 3,812 s beside a layout, and test ended at 2,669 s, so both aims were missed. The CI run of commit 2065f71 took 1,489 s in all | 9a63a6e | `make ci` |
 | Synthesis | the full-size design synthesized and timed at 390.625 MHz | 2,836,204 cells and 280 macros with no negative setup slack. The worst setup slack is +279.8 ps inside a unit and +357.1 ps between units, and hold is +5.3 ps before layout | e3d2f7b | `make synth` |
-| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | Missed. ofg_cmp, ofg_acc, ofg_log, ofg_mdl, ofg_trg and ofg_rx pass against the current per-net port budgets, and ofg_csr passed against an earlier table. ofg_fsb misses setup by 131.0 ps at the slow corner and 25.6 ps at the fast corner in its sixth attempt, and ofg_ist and ofg_msg by 8.2 and 12.9 ps on RTL that has changed since for timing. Section 4 gives the figures of every unit | Per unit | `make pnr` |
+| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | Missed. ofg_cmp, ofg_acc, ofg_log, ofg_mdl, ofg_trg, ofg_rx and ofg_csr pass against the current per-net port budgets. ofg_fsb misses setup by 131.0 ps at the slow corner and 25.6 ps at the fast corner in its sixth attempt, and ofg_ist and ofg_msg by 8.2 and 12.9 ps on RTL that has changed since for timing. Section 4 gives the figures of every unit | Per unit | `make pnr` |
 | Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | All ten unit reset checks passed (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passed with nine unit netlists and ofg_cmp as RTL, in 56 min beside layouts. The full netlist has not been simulated (gls::cmp_full_size) | d130fe0 | `make gls` |
 
 The synthesis figures of every unit, the layout settings and the gate-level
@@ -90,10 +90,8 @@ is the slow corner and BC the fast corner. The Budgets column names the
 commit of the port budget table a layout was timed against. The table of
 commit b00e8bf differs from that of commit c6d0c8a only in the rows of the
 `fsb_cmp_push_*` outputs, so a layout against either counts for every unit
-but ofg_fsb and ofg_cmp. ofg_csr was laid out against
-an earlier table, and its layout is no longer kept, so `PNR_RETIME=1 make pnr`
-cannot time it against the current one. The last column names earlier
-layouts, which no longer count.
+but ofg_fsb and ofg_cmp. The last column names earlier layouts, which no
+longer count.
 
 | Unit | Size | Laid out on | Budgets | Cells | Unrouted nets | Router DRC | Setup / hold WC | Setup / hold BC | Result | Earlier layout |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -106,7 +104,7 @@ layouts, which no longer count.
 | ofg_trg | full | 34785f2 | b00e8bf | 33,571 | 0 | 0 | +18.7 / +67.8 ps | +116.7 / +26.4 ps | pass | 5257cbf missed WC setup by 3.2 ps against the table of c6d0c8a, RTL changed since |
 | ofg_log | full | ee435db | c6d0c8a | 6,451 | 0 | 0 | +76.8 / +18.8 ps | +170.6 / +17.6 ps | pass | 85db333 passed with the same figures |
 | ofg_mdl | full | 1e36425 | c6d0c8a | 48,521 | 0 | 0 | +18.7 / +38.0 ps | +113.1 / +25.8 ps | pass | e3d2f7b passed against an earlier table |
-| ofg_csr | full | b4e15b4 | b368d2f | 39,607 | 0 | 0 | +68.3 / +39.1 ps | +153.0 / +21.1 ps | pass | 94ad3db, RTL changed since |
+| ofg_csr | full | 86ed2c3 | b00e8bf | 39,607 | 0 | 0 | +29.0 / +42.5 ps | +139.0 / +24.8 ps | pass | b4e15b4 passed against the table of b368d2f |
 
 ## 5. Release and known issues
 
