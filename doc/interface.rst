@@ -1772,7 +1772,7 @@ otherwise. The codes are listed in the table.
    * - 0x25
      - STOPPED
      - A canary ended by an urgent command before its result was known
-       (section 11.3)
+       (section 11.4)
    * - 0x30
      - NO_PREVIOUS
      - Rollback without an intact previous bank

@@ -162,8 +162,8 @@ effect and the decision cycle of a refused message were measured on the
 design, and ``top.test_spec_gaps`` and ``top.test_spec_readings`` check them.
 The admission decision cycle of a datagram was taken from the
 Microarchitecture, section 2.1, and confirmed on the design, and the
-``test_admission_room`` tests of section 13 check it. These tests therefore
-check the design against its own figures.
+``rx.test_rx::test_admission_room_*`` tests of section 13 check it. These
+tests therefore check the design against its own figures.
 Trigger latency and the admission cycle are measured as section 12 describes,
 and the receive checks at the ends of their ranges as section 13 describes.
 
@@ -1704,15 +1704,16 @@ The tests are listed in the table.
      - Twelve rounds of twelve buys on a group of six tokens at ρ = 0, with a
        staged ``reg_set`` to σ of 1, 2, 3 or 8 rung after one to three
        triggers and a delay of zero to three cycles
-     - Handshakes up to the effect cycle of section 7.1 draw on the old
-       bucket, and exactly min(σ, tokens left) leave after it
+     - Handshakes up to the effect cycle of the Interface Specification,
+       section 7.1, draw on the old bucket, and exactly min(σ, tokens left)
+       leave after it
    * - ``test_global_meets_group``
      - Isolated buys with the global bucket at 5 tokens and groups at 3 and
        4, then bursts whose group rates add up to more than the global rate,
        with ``m_axis_tready`` toggling
      - Counters 16, 19 and 20 and every trigger against the buckets, the
-       bursts against the trigger unit model, and the window bound of
-       section 7.1
+       bursts against the trigger unit model, and the window bound of the
+       Interface Specification, section 7.1
    * - ``test_bypass_idle_every_end_lane``
      - Frames sent alone from lanes 0 and 4, with ``/T/`` in every lane
      - Every trigger and log record, counters 6 and 15 unchanged

@@ -915,7 +915,8 @@ async def test_short_interframe_gap(dut):
 # with next set at a swept cycle against a datagram of 32-byte messages, and
 # the epoch in the trigger of every message shows which messages took the
 # new bank. The data item that carries a type byte is placed on the port
-# cycles as section 4.5 gives its unstalled cycle.
+# cycles as the Interface Specification, section 4.5, gives its unstalled
+# cycle.
 SWITCH_KEYS = [0x00CB_0000 + index for index in range(4)]
 SWITCH_MESSAGES = 8
 SWITCH_BODY = 32
