@@ -48,8 +48,8 @@ The findings of the architecture review are listed in the table.
      - ``top.test_regulators::test_regulator_sweep`` and
        ``test_regulator_sweep_throttled``, and
        ``top.test_review_findings::test_latency_behind_many_confirms``, in
-       which triggers decided behind 40 queued confirms leave within 15
-       cycles against 16 (pass)
+       which triggers decided behind 40 queued confirms leave within the
+       16-cycle target (pass)
    * - 3
      - ``eng_halt`` while a trigger was presented with ``tready`` low could
        not withdraw it, and a confirm could follow a trigger that halt had
@@ -300,8 +300,8 @@ findings are listed in the table, numbered after those of section 2.
    * - 16
      - The loader decoded the profile-write table and address from its beat
        counter in the cycle of the write, and the bus fanned out unregistered
-       to about 90 inputs in msg, ist, fsb, cmp and acc. The whole design
-       missed 2.56 ns by 3,046 ps on it.
+       to about 90 inputs in msg, ist, fsb, cmp and acc. ``make synth`` of
+       the whole design on commit 6431087 missed 2.56 ns by 3,046 ps on it.
      - High
      - The bus leaves an output register in the loader and enters one input
        register in each unit. Every ready comes from flops, a unit writes a

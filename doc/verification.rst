@@ -1350,6 +1350,9 @@ measures only up to the line rate of 32-byte messages, and
 of section 12.1. Both tests fail and are listed in ``dv/known_issues.txt``
 under their test names. The table gives the worst latencies printed by
 ``make test`` (top.test_latency_short) on commit 3d78b39.
+``dv/run_tests.py --only top --module test_latency_short``, the runner of
+``make test``, printed the same on commit 034a953, whose RTL is that of
+commit 9a63a6e.
 
 .. list-table::
    :header-rows: 1
@@ -1389,7 +1392,9 @@ fails and is listed in ``dv/known_issues.txt``. The two stall tests pass since
 ofg_msg takes no item while its framer is two words behind, so counter 15
 counts the framer's lag. The table gives the figures printed by ``make test``
 (top.test_review_cases), on commit 3d78b39 for the first test and on commit
-1601219 for the stall tests.
+1601219 for the stall tests. ``dv/run_tests.py --only top --module
+test_review_cases`` printed the same for all three on commit 034a953, whose
+RTL is that of commit 9a63a6e.
 
 .. list-table::
    :header-rows: 1
@@ -1856,12 +1861,11 @@ The targets outside CI are release checks and long runs.
      - The OpenROAD flow unit by unit, selected by ``PNR_UNITS``,
        ``OFG_PARAMS`` and ``NUM_CORES``
      - OpenROAD-flow-scripts, and per unit from 4.8 GB and 9 minutes
-       (ofg_log, commit ee435db) to 23.0 GB with swap and 129 minutes
-       (ofg_ist, commit 3d78b39), as the Implementation Notes, section 2.3,
-       give them
+       (ofg_log, commit ee435db) to 23.1 GB with swap (ofg_fsb, commit
+       34785f2) and 129 minutes (ofg_ist, commit 3d78b39), as the
+       Implementation Notes, section 2.3, give them
    * - ``make gls``
      - No
      - Unit netlist reset checks and ``top.test_smoke`` at gate level
-     - The ``make synth`` tools, Icarus 13 and Verilator, and 5.7 GB for the
-       smoke build, 55 minutes in all beside a layout, a CI run and a
-       coverage run (commit 5c20404)
+     - The ``make synth`` tools, Icarus 13 and Verilator, and 5.6 GB for the
+       smoke build, 56 minutes in all beside layouts (commit d130fe0)

@@ -63,8 +63,8 @@ Verification Plan, section 12.1.
 
 | Target | Requirement | Measured | Commit | Make target |
 | --- | --- | --- | --- | --- |
-| Latency, up to 32 trees | 16 cycles, when no feature drives more than 512 nodes | Missed at the node limit. The worst is 19 cycles on 16 and 32 trees for isolated messages and 20 on 32 trees for 32- to 60-byte messages back to back, and 18 isolated and 19 back to back on 32 trees when four derived features of 504 nodes follow a key in the type byte's data item. Messages shorter than 32 bytes back to back take up to 86 cycles on 16 trees with payload stalls | 9a63a6e | `make test` (top.test_latency_limit, top.test_latency, top.test_latency_short) |
-| Latency, 64 or 128 trees | 20 cycles, when no feature drives more than 512 nodes | Missed at the node limit. The worst is 21 cycles on 128 trees for isolated messages, and 23 on 128 trees and 21 on 64 trees for 32- to 60-byte messages back to back. Messages shorter than 32 bytes back to back take up to 28 cycles on 128 trees | 9a63a6e | `make test` (top.test_latency_limit, top.test_latency, top.test_latency_short) |
+| Latency, up to 32 trees | 16 cycles, when no feature drives more than 512 nodes | Missed. At the node limit the worst is 19 cycles on 16 and 32 trees for isolated messages and 20 on 32 trees for 32- to 60-byte messages back to back, and 18 isolated and 19 back to back on 32 trees when four derived features of 504 nodes follow a key in the type byte's data item. Below it, 32 trees of 336 nodes per feature take 17 cycles when a derived beat waits for a price in the last bytes while the next message lands fields behind its key, and a message whose key lookup waits behind a map edit on its slot takes 17 on 16 trees (design::latency_at_map_edit). Messages shorter than 32 bytes back to back take up to 86 cycles on 16 trees with payload stalls | 9a63a6e | `make test` (top.test_latency_limit, top.test_latency, top.test_latency_short, top.test_review_cases, top.test_move_bound) |
+| Latency, 64 or 128 trees | 20 cycles, when no feature drives more than 512 nodes | Missed. At the node limit the worst is 21 cycles on 128 trees for isolated messages, and 23 on 128 trees and 21 on 64 trees for 32- to 60-byte messages back to back. Messages shorter than 32 bytes back to back take up to 28 cycles on 128 trees | 9a63a6e | `make test` (top.test_latency_limit, top.test_latency, top.test_latency_short) |
 | Throughput | full line rate of 32-byte messages in maximum-size datagrams under the largest profile, no drops | 4.55 to 4.56 cycles per message decided against 4.58 arriving, with no datagram dropped, on all four line-rate profiles | 9a63a6e | `make test` (top.test_throughput) |
 | Swap safety | 1,000 commits under full load, no message under mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages in 3 min 51 s, with every trigger's epoch and score equal to the model's under its bank and no datagram dropped | 8822073 | `make swap` (top.test_swap_safety) |
 | Exactness | every score bit-exact against the model | Bit-exact for all four shapes. The model's scores equal those of onnxruntime's tree-ensemble regressor | 9a63a6e | `make test` (top.test_eval_scores, top.test_smoke, model.test_onnx) |
