@@ -1114,6 +1114,8 @@ with module names of the top suite.
        ``test_spec_state::test_map_of_shared_slot_waits_for_late_price``,
        ``test_spec_state::test_unmap_between_key_and_late_price``,
        ``test_ist_edits::test_reset_between_key_and_late_price``
+   * - Commit doorbell against the type byte of a message
+     - ``test_spec_gaps::test_commit_next_meets_frame``
    * - Commit against messages in flight
      - ``test_mdl_commit::test_commit_targets``,
        ``test_mdl_load::test_load_refused_active_armed_draining``,
@@ -1138,6 +1140,19 @@ with module names of the top suite.
      - ``test_spec_meet::test_doorbell_meets_full_queue``,
        ``test_commit::test_credit_exhaustion_then_halt``,
        ``test_spec_model::test_refused_urgent_doorbell``
+   * - Doorbell against a STATUS read on a full queue
+     - ``test_spec_gaps::test_doorbell_meets_status_read``
+   * - Status word entering the FIFO against a read of STATUS or
+       STATUS_CNT at the edge of the entry
+     - ``test_spec_gaps::test_status_read_meets_word_entry``
+   * - Status words of two units in one cycle
+     - ``test_spec_gaps::test_status_words_of_two_units``
+   * - Frame start against the end of the previous frame
+     - ``test_spec_gaps::test_short_interframe_gap``
+   * - ``/S/`` outside lanes 0 and 4 between frames
+     - ``test_spec_gaps::test_start_in_other_lane``
+   * - Write of DESC0 to DESC7 against a command already rung
+     - ``test_spec_gaps::test_descriptor_after_doorbell``
    * - Commit against a later commit, rollback against an armed commit
      - ``test_mdl_commit::test_armed_commit_superseded``,
        ``test_spec_model::test_rollback_superseded``,
@@ -1186,6 +1201,8 @@ with module names of the top suite.
      - ``test_spec_ops::test_log_read_index_meets_claim``,
        ``test_spec_ops::test_log_enable_and_cause_meet_error_response``,
        ``test_log_error_window::test_record_after_error_response``
+   * - ``LOG_SIZE`` write against the end of ``LOG_STATUS.busy``
+     - ``test_spec_gaps::test_log_size_meets_busy_end``
    * - Interrupt cause event against its clear
      - ``test_spec_status::test_cause_event_beats_clear``
 
