@@ -5,10 +5,11 @@ offing-gbdt Design Review Findings
 1. Method
 =========
 
-The architecture was reviewed before design work by reviewers who had no part
-in it and read only the requirements and the plan. They worked concrete cases
-through the plan, recomputed its budgets, and reported faults they could show
-with a failing case. A second reading of the plan added the cases of section 3.
+The architecture was reviewed before design work from the requirements and
+the plan alone, apart from the writing of the plan. Concrete cases were worked
+through the plan, its budgets were recomputed, and only faults shown by a
+failing case were reported. A second reading of the plan added the cases of
+section 3.
 Cases that tests and synthesis runs showed in the built block are kept in the
 same form (sections 7 and 8). Each row names the test or run that covers it,
 or says plainly that it is not yet covered.
@@ -217,8 +218,8 @@ The cases of the second reading are listed in the table.
 =================================
 
 The change to packed node lists, group landing queues, eight landings per
-cycle and decisions taken when the trees resolve was read by a reviewer who
-had no part in it, with the requirements and the changed plan only. The
+cycle and decisions taken when the trees resolve was reviewed apart from its
+writing, from the requirements and the changed plan only. The
 findings are listed in the table, numbered after those of section 2.
 
 .. list-table::
@@ -327,8 +328,8 @@ findings are listed in the table, numbered after those of section 2.
 Three behaviours were changed before release. An urgent ``mdl_rollback`` or
 forced ``mdl_commit`` stops a running canary, ``inst_map`` moves one resident
 entry when both buckets of a new key are full, and the documents state the
-comparator organisation as built. The change was read by a reviewer who had
-no part in it, with the requirements and the changed plan only. The findings
+comparator organisation as built. The change was reviewed apart from its
+writing, from the requirements and the changed plan only. The findings
 are listed in the table, numbered after those of section 4. A further case
 was raised and does not apply: a landing beat that would carry the last field
 of one message and the first of the next, under two banks. A beat carries the

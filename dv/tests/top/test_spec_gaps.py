@@ -144,7 +144,7 @@ class ManagerFields:
 
 
 # ============================================================================
-# Host port driven by hand
+# Host port driven directly
 # ============================================================================
 async def hold_valid(dut, valid, ready, delay):
     for _ in range(delay):
@@ -619,7 +619,7 @@ async def test_status_latency(dut):
     port = HostPort(dut)
     await tb.inst_map(LATENCY_KEY, 21, 5)
 
-    # write and read latencies of the port driven by hand
+    # write and read latencies of the directly driven port
     await RisingEdge(dut.clk)
     begin = port.cycle
     await raw_write(tb, p.OFG_REG_UDP_PORT, 0)
