@@ -151,6 +151,24 @@ part. They are listed in the table.
        use and a ninth key of one bucket pair refused, and trigger cycles and stall counters unchanged while log
        records are dropped for a full ring or a full record FIFO
 
+``top.test_release_edges`` probes the frame, truncation, log error and
+admission rules of the Interface Specification, sections 4.1, 7.2 and 8.3,
+at more points than the other modules reach. Frames that end inside
+the preamble and SFD or carry 0 to 24 bytes are sent from both start lanes,
+each followed by a good datagram that must be received as if it came alone.
+Complete frames with UDP payloads of 1,986 to 2,009 bytes and IP total
+lengths up to 65,535 must never count under counter 44, and cut frames that
+end in every lane across 2,048 and 4,096 bytes must count there once. A log
+record is swept cycle by cycle around the re-enable after a write error and
+around the last write response, for response latencies of 5 to 15 cycles,
+and its outcome must change at one offset for every latency. Buys whose key
+lies 0 to 103 bytes ahead of a price in the last four bytes, with the
+derived features behind that price, must raise ``tvalid`` one cycle after
+the later of the decision and the lookup return. Expected counters come from
+the receive check of the reference model and expected cycles from the
+specification. ``test_late_derived_offer_on_score`` misses the latency
+target by one cycle and is listed in ``dv/known_issues.txt``.
+
 The top-level build makes only the ports of ``ofg_top`` visible to the tests.
 
 The cycle figures of the specification for field, constant and derived
