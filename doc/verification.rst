@@ -1889,8 +1889,7 @@ The targets outside CI are release checks and long runs.
        unit and ``OFG_PARAMS`` for a reduced size
      - Yosys with the slang front end, OpenSTA, the ASAP7 platform of
        OpenROAD-flow-scripts under ``FLOW_HOME``, and for the full design
-       12.7 GB free (commit b4472b2) and 30 minutes beside a layout (commit
-       e3d2f7b)
+       12.2 GB and 31 minutes beside a layout (commit 034a953)
    * - ``make pnr``
      - No
      - The OpenROAD flow unit by unit, selected by ``PNR_UNITS``,
