@@ -490,6 +490,11 @@ async def check_accounting(tb, cycles=20000):
 # ----------------------------------------------------------------------------
 # Port monitors and slow host memory
 # ----------------------------------------------------------------------------
+def bit(signal):
+    value = signal.value
+    return int(value) if value.is_resolvable else 0
+
+
 class Ports:
     """Read bursts and beats on m_axi, BVALID and irq rises, by cycle."""
 
@@ -502,27 +507,22 @@ class Ports:
         self.write_latency = 0
         self.task = cocotb.start_soon(self._run())
 
-    @staticmethod
-    def _bit(signal):
-        value = signal.value
-        return int(value) if value.is_resolvable else 0
-
     async def _run(self):
         dut = self.tb.dut
         bvalid = irq = 0
         while True:
             await RisingEdge(dut.clk)
             cycle = self.tb.cycle
-            if self._bit(dut.m_axi_arvalid) and self._bit(dut.m_axi_arready):
+            if bit(dut.m_axi_arvalid) and bit(dut.m_axi_arready):
                 self.reads.append((cycle, int(dut.m_axi_araddr.value),
                                    int(dut.m_axi_arlen.value) + 1))
-            if self._bit(dut.m_axi_rvalid) and self._bit(dut.m_axi_rready):
-                self.beats.append((cycle, self._bit(dut.m_axi_rlast)))
-            now = self._bit(dut.s_axil_bvalid)
+            if bit(dut.m_axi_rvalid) and bit(dut.m_axi_rready):
+                self.beats.append((cycle, bit(dut.m_axi_rlast)))
+            now = bit(dut.s_axil_bvalid)
             if now and not bvalid:
                 self.bvalid_rises.append(cycle)
             bvalid = now
-            now = self._bit(dut.irq)
+            now = bit(dut.irq)
             if now and not irq:
                 self.irq_rises.append(cycle)
             irq = now

@@ -12,7 +12,7 @@ from ofgmodel.profiles import all_buy_profile
 from ofgmodel.regulator import TokenBucket
 from ofgmodel.trigger import TABLE_ENTRIES, TABLE_FULL, Offer, TriggerUnit
 from ofgtb import Testbench
-from tbx_host import counter_delta, engine_light, read_counters
+from tbx_host import bit, counter_delta, engine_light, read_counters
 
 KEYS = [0x0006_0000 + index for index in range(4)]
 
@@ -61,11 +61,6 @@ UNKNOWN_TYPE = 0x7F
 GLOBAL = 64
 MASK32 = 0xFFFF_FFFF
 STAGE_COUNTERS = list(range(p.OFG_STAT_TRIGGER, p.OFG_STAT_CANCEL + 1)) + [p.OFG_STAT_CONFIRM]
-
-
-def bit(signal):
-    value = signal.value
-    return int(value) if value.is_resolvable else 0
 
 
 class HaltProbe:

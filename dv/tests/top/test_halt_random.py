@@ -23,7 +23,7 @@ from ofgmodel.regulator import TokenBucket, window_violations
 from ofgmodel.vectors import random_quote
 from ofgtb import Testbench
 from scoreboard import STAMP_MASK
-from tbx_host import counter_delta, read_counters
+from tbx_host import bit, counter_delta, read_counters
 
 # Setting OFG_HALT_SEED runs every test of the module on that one seed, and
 # OFG_HALT_TRACE names a file that takes every record and doorbell by cycle.
@@ -109,11 +109,6 @@ ACTIONS_RUNNING = [((HALT,), 5), ((HALT, RESUME), 2), ((HALT, HALT), 2), ((RESUM
                    ((RESUME, HALT), 1), ((HALT, RESUME, HALT), 1)]
 ACTIONS_HALTED = [((RESUME,), 5), ((RESUME, HALT), 2), ((RESUME, RESUME), 1), ((HALT,), 2),
                   ((HALT, RESUME), 1)]
-
-
-def bit(signal):
-    value = signal.value
-    return int(value) if value.is_resolvable else 0
 
 
 def op_name(op):

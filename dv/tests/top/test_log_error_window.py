@@ -12,7 +12,8 @@ from ofgmodel.feed import Quote, build_body
 from ofgmodel.profile import MessageType, field_entry
 from ofgmodel.stats import log_fields
 from ofgtb import Testbench
-from tbx_host import WriteErrors, counter_delta, describe, engine_light, first_switch, read_counters
+from tbx_host import (WriteErrors, bit, counter_delta, describe, engine_light, first_switch,
+                      read_counters)
 from tbx_profiles import key_entry, make_profile
 from test_log import FIELDS, LogHost
 
@@ -34,11 +35,6 @@ OFFSETS = range(-3, 11)
 COVERED = range(-2, 11)
 EXTRA_STEP = 4
 EXTRA_LIMIT = 240
-
-
-def bit(signal):
-    value = signal.value
-    return int(value) if value.is_resolvable else 0
 
 
 # ----------------------------------------------------------------------------

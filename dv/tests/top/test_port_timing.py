@@ -17,7 +17,7 @@ from ofgmodel.profile import (ROLE_PRICE, MessageType, constant_entry, derived_e
                               field_entry)
 from ofgmodel.profiles import BUY_ALWAYS, SELL_NEVER
 from ofgtb import Testbench
-from tbx_host import SLVERR, ErrorWindow, Ports, SlowReads, open_groups, read_counters
+from tbx_host import SLVERR, ErrorWindow, Ports, SlowReads, bit, open_groups, read_counters
 from tbx_profiles import key_entry, make_profile
 from test_spec_eval import KEYS, STAMP_MASK, Phases
 from test_spec_model import (CANARY_AT, CANARY_STRIDE, LD_SLVERR, MISMATCH, bench,
@@ -456,11 +456,6 @@ def item_word(tb, record, item):
 # ----------------------------------------------------------------------------
 # Ports sampled at every rising edge
 # ----------------------------------------------------------------------------
-def bit(signal):
-    value = signal.value
-    return int(value) if value.is_resolvable else 0
-
-
 class EdgeProbe:
     """Handshakes on s_axil and the irq pin, by rising edge counted from the
     probe's start. A value seen at edge n is the one of the cycle that edge

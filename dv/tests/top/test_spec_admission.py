@@ -18,7 +18,7 @@ from ofgmodel.profiles import (PRICE_BASE, SELL_NEVER, _quantizers, random_templ
                                standard_profile)
 from ofgmodel.vectors import random_quote
 from ofgtb import Testbench
-from tbx_host import engine_light, first_switch, latency_limit, measure
+from tbx_host import bit, engine_light, first_switch, latency_limit, measure
 from tbx_profiles import KEY_FEATURE, make_profile
 from test_log import LogHost
 
@@ -32,11 +32,6 @@ LOG_SLOTS = 1024
 # about five cycles after that word and the lookup takes a few map stages
 # more, so the margin leaves a few cycles of slack.
 KEY_MARGIN = 12
-
-
-def bit(signal):
-    value = signal.value
-    return int(value) if value.is_resolvable else 0
 
 
 # ----------------------------------------------------------------------------

@@ -13,7 +13,7 @@ from ofgmodel.frames import udp_frame, with_fcs
 from ofgmodel.profile import (ROLE_PRICE, MessageType, Profile, constant_entry, derived_entry,
                               field_entry)
 from ofgtb import PendingFrame, Testbench
-from tbx_host import canary_command, descriptor, engine_light, first_switch, stage
+from tbx_host import bit, canary_command, descriptor, engine_light, first_switch, stage
 from tbx_profiles import key_entry
 from test_canary_stop import finish, last_comparison, serve, vectors_for
 from test_spec_gaps import back_to_back, raw_read, raw_write
@@ -208,24 +208,19 @@ class HostTiming:
         self.write_latency = 0
         self.task = cocotb.start_soon(self._run())
 
-    @staticmethod
-    def _bit(signal):
-        value = signal.value
-        return int(value) if value.is_resolvable else 0
-
     async def _run(self):
         dut = self.tb.dut
         bvalid = irq = 0
         while True:
             await RisingEdge(dut.clk)
             cycle = self.tb.cycle
-            if self._bit(dut.s_axil_arvalid) and self._bit(dut.s_axil_arready):
+            if bit(dut.s_axil_arvalid) and bit(dut.s_axil_arready):
                 self.address_reads.append(cycle)
-            now = self._bit(dut.s_axil_bvalid)
+            now = bit(dut.s_axil_bvalid)
             if now and not bvalid:
                 self.bvalid_rises.append(cycle)
             bvalid = now
-            now = self._bit(dut.irq)
+            now = bit(dut.irq)
             if now and not irq:
                 self.irq_rises.append(cycle)
             irq = now

@@ -13,7 +13,7 @@ from ofgmodel.feed import build_payload
 from ofgmodel.frames import PREAMBLE, udp_frame, with_fcs
 from ofgmodel.profiles import all_buy_profile
 from ofgtb import XGMII_START, PendingFrame, Testbench
-from tbx_host import (CANARY_BASE, CANARY_STRIDE, canary, counter_delta, engine_light,
+from tbx_host import (CANARY_BASE, CANARY_STRIDE, bit, canary, counter_delta, engine_light,
                       first_switch, read_counters, stage)
 from test_canary_stop import vectors_for
 from test_log import LogHost
@@ -32,11 +32,6 @@ MAX_BURST = 16
 GAP_KEYS = [0x00C5_0000 + index for index in range(4)]
 LOG_BASE = 0x7_0000_0000
 LOG_SLOTS = 256
-
-
-def bit(signal):
-    value = signal.value
-    return int(value) if value.is_resolvable else 0
 
 
 def field(signal):

@@ -16,7 +16,7 @@ from ofgmodel.regulator import TokenBucket
 from ofgmodel.trigger import TABLE_ENTRIES, Offer, TriggerUnit
 from ofgtb import Testbench
 from scoreboard import STAMP_MASK
-from tbx_host import counter_delta, engine_light, open_groups, read_counters, stage
+from tbx_host import bit, counter_delta, engine_light, open_groups, read_counters, stage
 from test_abort import KEYS as PAIRED_KEYS
 from test_abort import (LATE_AT, LEFT, QUICK_FEATURE, QUICK_LENGTH, RIGHT, SLOW_FEATURE,
                         paired_lanes_profile)
@@ -42,11 +42,6 @@ HALTED_COUNTER = p.OFG_REG_STATS + 4 * HALTED
 
 # tready modes
 OPEN, HOLD = "open", "hold"
-
-
-def bit(signal):
-    value = signal.value
-    return int(value) if value.is_resolvable else 0
 
 
 def expect(tb, holds, text):

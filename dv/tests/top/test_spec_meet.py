@@ -20,7 +20,7 @@ from ofgmodel.profiles import all_buy_profile
 from ofgmodel.regulator import TokenBucket
 from ofgtb import Testbench
 from scoreboard import STAMP_MASK
-from tbx_host import (Ports, bank_flags, canary_command, check_accounting,
+from tbx_host import (Ports, bank_flags, bit, canary_command, check_accounting,
                       check_canary_registers, commit_command, counter_delta, descriptor,
                       engine_light, engine_word, expect_written, first_switch, load_address,
                       load_command, open_groups, post, read_counters, ring, rollback_command,
@@ -41,11 +41,6 @@ CREDITS = 16
 CAUSE_REFUSED = 1 << p.OFG_IRQ_REFUSED
 CAUSE_CANARY = 1 << p.OFG_IRQ_CANARY
 IRQ_LATEST = 5
-
-
-def bit(signal):
-    value = signal.value
-    return int(value) if value.is_resolvable else 0
 
 
 def presented_kind(dut):

@@ -10,7 +10,7 @@ from ofgmodel import host
 from ofgmodel.log import LogRecord
 from ofgmodel.profiles import all_buy_profile
 from ofgtb import Testbench
-from tbx_host import (WriteErrors, counter_delta, engine_light, first_switch, read_counters,
+from tbx_host import (WriteErrors, bit, counter_delta, engine_light, first_switch, read_counters,
                       stage)
 from test_log import LogHost, check_records, mixed_datagram, mixed_engine
 
@@ -55,11 +55,6 @@ UNKNOWN_TYPE = 0x7F
 LONG_BODY = 1000
 RECORD_FIFO = 128
 MASK32 = 0xFFFF_FFFF
-
-
-def bit(signal):
-    value = signal.value
-    return int(value) if value.is_resolvable else 0
 
 
 def stream_kind(dut):

@@ -18,7 +18,7 @@ from ofgmodel.profile import MessageType, Profile, field_entry
 from ofgmodel.profiles import BUY_ALWAYS, SELL_NEVER, all_buy_profile
 from ofgmodel.vectors import canary_rows
 from ofgtb import IMAGE_BASE, Testbench
-from tbx_host import counter_delta, engine_light, first_switch, read_counters
+from tbx_host import bit, counter_delta, engine_light, first_switch, read_counters
 from tbx_profiles import key_entry
 from test_log import LogHost, check_records
 
@@ -79,11 +79,6 @@ ST_MISMATCH, ST_NO_PREVIOUS, ST_NOT_MAPPED, ST_REG_ARG = 0x24, 0x30, 0x41, 0x50
 
 LOG_BASE = 0x7_8000_0000
 VECTOR_BASE = 0x6_8000_0000
-
-
-def bit(signal):
-    value = signal.value
-    return int(value) if value.is_resolvable else 0
 
 
 def stats(index):

@@ -13,7 +13,7 @@ from ofgmodel.frames import truncated, udp_frame, with_fcs
 from ofgmodel.profiles import all_buy_profile
 from ofgtb import Testbench
 from tbx_frames import send_with_controls
-from tbx_host import counter_delta, engine_light, first_switch, irq_pin, read_counters
+from tbx_host import bit, counter_delta, engine_light, first_switch, irq_pin, read_counters
 from test_log import LogHost, check_records, mixed_datagram, mixed_engine
 
 GLOBAL = 64
@@ -36,11 +36,6 @@ SYNC_STAGES = 2
 # ----------------------------------------------------------------------------
 # Port rules
 # ----------------------------------------------------------------------------
-def bit(signal):
-    value = signal.value
-    return int(value) if value.is_resolvable else 0
-
-
 class StreamRules:
     """tlast on every record beat."""
 
