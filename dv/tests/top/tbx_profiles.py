@@ -11,7 +11,7 @@ from ofgmodel.ensemble import (GROUP_LANES, GROUPS, INT16_MAX, INT16_MIN, Ensemb
 from ofgmodel.image import Placement, group_records
 from ofgmodel.profile import (FEATURES, ROLE_KEY, MessageType, Profile, constant_entry,
                               derived_entry, field_entry)
-from ofgmodel.profiles import BUY_ALWAYS, KEY_FEATURE, SELL_NEVER
+from ofgmodel.profiles import BUY_ALWAYS, KEY_FEATURE, SELL_NEVER, all_buy_profile
 
 KEY_WIDTH = 4
 
@@ -53,6 +53,13 @@ def with_ensemble(profile, ensemble, buy=None, sell=None):
                    buy=profile.buy if buy is None else buy,
                    sell=profile.sell if sell is None else sell,
                    early=profile.early, ewma_k=profile.ewma_k)
+
+
+def twin_profiles(shape, seed, **options):
+    """Two all-buy profiles with the same templates and different trees."""
+    first = all_buy_profile(shape, seed=seed, **options)
+    features = sorted(first.ensemble.used_features())
+    return first, with_ensemble(first, random_ensemble(shape, seed + 1000, features))
 
 
 def landed_features(message_type):

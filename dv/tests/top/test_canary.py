@@ -11,22 +11,14 @@ from ofgmodel.canary import passing_vectors, spoil
 from ofgmodel.ensemble import random_ensemble
 from ofgmodel.feed import FeedConfig, build_payload
 from ofgmodel.frames import udp_frame, with_fcs
-from ofgmodel.profiles import all_buy_profile
 from ofgmodel.vectors import canary_rows
 from ofgtb import Testbench
 from tbx_host import bank_flags, canary, check_canary_result, engine_light, first_switch
-from tbx_profiles import make_profile, tiny_types, with_ensemble
+from tbx_profiles import make_profile, tiny_types, twin_profiles, with_ensemble
 
 KEYS = [0x00E0_0000 + index for index in range(6)]
 MASK = 0xFFFF_FFFF
 CANARY_RUNNING_BIT = 6
-
-
-def twin_profiles(shape, seed, **options):
-    """Two all-buy profiles with the same templates and different trees."""
-    first = all_buy_profile(shape, seed=seed, **options)
-    features = sorted(first.ensemble.used_features())
-    return first, with_ensemble(first, random_ensemble(shape, seed + 1000, features))
 
 
 def vectors_for(tb, profile, count):

@@ -10,22 +10,13 @@ from ofgmodel import params as p
 from ofgmodel.ensemble import random_ensemble
 from ofgmodel.feed import FeedConfig, build_payload
 from ofgmodel.frames import udp_frame, with_fcs
-from ofgmodel.profiles import all_buy_profile
 from ofgtb import Testbench
 from tbx_host import bank_flags, engine_light, engine_word
-from tbx_profiles import make_profile, tiny_types, with_ensemble
+from tbx_profiles import make_profile, tiny_types, twin_profiles, with_ensemble
 
 KEYS = [0x00C0_0000 + index for index in range(8)]
 HALF = 1 << 31
 MASK = 0xFFFF_FFFF
-
-
-def twin_profiles(shape, seed):
-    """Two profiles with the same templates and different trees."""
-    first = all_buy_profile(shape, seed=seed)
-    features = sorted(first.ensemble.used_features())
-    second = with_ensemble(first, random_ensemble(shape, seed + 1000, features))
-    return first, second
 
 
 def epochs_of(tb, first_seq, count):

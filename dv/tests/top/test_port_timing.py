@@ -18,11 +18,10 @@ from ofgmodel.profile import (ROLE_PRICE, MessageType, constant_entry, derived_e
 from ofgmodel.profiles import BUY_ALWAYS, SELL_NEVER
 from ofgtb import Testbench
 from tbx_host import SLVERR, ErrorWindow, Ports, SlowReads, bit, open_groups, read_counters
-from tbx_profiles import key_entry, make_profile
+from tbx_profiles import key_entry, make_profile, twin_profiles
 from test_spec_eval import KEYS, STAMP_MASK, Phases
 from test_spec_model import (CANARY_AT, CANARY_STRIDE, LD_SLVERR, MISMATCH, bench,
-                             canary_registers, canary_words, map_keys, messages, twins,
-                             vectors_for)
+                             canary_registers, canary_words, map_keys, messages, vectors_for)
 from test_spec_model import KEYS as MODEL_KEYS
 
 ITEM_BYTES = 8
@@ -761,7 +760,7 @@ async def test_canary_abandoned_after_read_error(dut):
     and the sweep must hit that window."""
     tb = await bench(dut, 4106, 1_500_000)
     ports = Ports(tb)
-    first, second = twins(2, 4106)
+    first, second = twin_profiles(2, 4106)
     await map_keys(tb)
     await tb.load(0, first)
     await tb.commit(0)

@@ -10,7 +10,6 @@ from cocotb.triggers import ClockCycles
 
 from ofgmodel import params as p
 from ofgmodel.canary import passing_vectors
-from ofgmodel.ensemble import random_ensemble
 from ofgmodel.instruments import MAP_BUCKETS, hash0, hash1, pair_keys, same_buckets
 from ofgmodel.profiles import all_buy_profile
 from ofgmodel.regulator import SWEEP, window_violations
@@ -18,7 +17,7 @@ from ofgmodel.vectors import canary_rows
 from ofgtb import Testbench
 from tbx_host import (canary, counter_delta, engine_word, first_switch, open_groups,
                       read_counters)
-from tbx_profiles import with_ensemble
+from tbx_profiles import twin_profiles
 from test_ist_move import MapCommand, check_statuses, ring_all
 from test_log import LogHost
 
@@ -58,12 +57,6 @@ LOG_DATAGRAMS = 4
 # ----------------------------------------------------------------------------
 # Helpers
 # ----------------------------------------------------------------------------
-def twin_profiles(shape, seed):
-    first = all_buy_profile(shape, seed=seed)
-    features = sorted(first.ensemble.used_features())
-    return first, with_ensemble(first, random_ensemble(shape, seed + 1000, features))
-
-
 def banks_by_seq(tb, first_seq, count):
     by_seq = {message.seq: message for message in tb.board.order}
     return [by_seq[(first_seq + index) & MASK].bank for index in range(count)]

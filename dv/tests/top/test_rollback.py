@@ -5,21 +5,13 @@
 
 import cocotb
 
-from ofgmodel.ensemble import random_ensemble
 from ofgmodel.image import build_image, image_crc
-from ofgmodel.profiles import all_buy_profile
 from ofgtb import Testbench
 from tbx_host import bank_flags, engine_light, engine_word, first_switch
-from tbx_profiles import with_ensemble
+from tbx_profiles import twin_profiles
 
 KEYS = [0x00F0_0000 + index for index in range(6)]
 MASK = 0xFFFF_FFFF
-
-
-def twin_profiles(shape, seed):
-    first = all_buy_profile(shape, seed=seed)
-    features = sorted(first.ensemble.used_features())
-    return first, with_ensemble(first, random_ensemble(shape, seed + 1000, features))
 
 
 async def run(tb, profile, seq, count=8):

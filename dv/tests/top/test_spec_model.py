@@ -13,7 +13,6 @@ from ofgmodel.canary import (VECTOR_BYTES, CanaryRun, Vector, passing_vectors, s
                              vector_memory)
 from ofgmodel.corrupt import bad_images
 from ofgmodel.engine import Bank
-from ofgmodel.ensemble import random_ensemble
 from ofgmodel.image import build_image, image_crc, load_code
 from ofgmodel.profiles import (all_buy_profile, byte_fields_profile, standard_profile,
                                wide_depth4_profile)
@@ -22,7 +21,7 @@ from ofgtb import Testbench
 from tbx_host import (DECERR, SLVERR, ErrorWindow, Ports, SlowReads, canary, canary_command,
                       check_accounting, check_canary_registers, expect_written, load_address,
                       open_groups, post, rollback_command)
-from tbx_profiles import with_ensemble
+from tbx_profiles import twin_profiles
 from test_spec_receive import PortRules
 
 # ----------------------------------------------------------------------------
@@ -220,12 +219,6 @@ async def cause_after(tb, cause, action):
 KEYS = [0x00A7_0000 + index for index in range(4)]
 
 
-def twins(shape, seed):
-    first = all_buy_profile(shape, seed=seed)
-    features = sorted(first.ensemble.used_features())
-    return first, with_ensemble(first, random_ensemble(shape, seed + 1000, features))
-
-
 async def map_keys(tb):
     await open_groups(tb, range(len(KEYS)))
     for slot, key in enumerate(KEYS):
@@ -265,7 +258,7 @@ def load_words(tb, bank, source, length, crc, spare0=0, extra=()):
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def test_refusals_without_active_bank(dut):
     tb = await bench(dut, 3201, 120_000)
-    first, second = twins(3, 3201)
+    first, second = twin_profiles(3, 3201)
 
     # reset values of the bank and canary registers
     wanted = {REG_ENGINE: 0, REG_BANKS: 0, REG_CANARY_INDEX: 0, REG_CANARY_EXPECTED: 0,
@@ -332,7 +325,7 @@ async def test_refusals_without_active_bank(dut):
 async def serve_with_canaries(tb, seed):
     """Bank 1 active and bank 0 the intact previous bank, both clean with a
     passed canary."""
-    first, second = twins(2, seed)
+    first, second = twin_profiles(2, seed)
     await map_keys(tb)
     await tb.load(0, first)
     await canary(tb, 0, vectors_for(tb, first, 3), OK)
@@ -440,7 +433,7 @@ JUNK = [0xA5A5_5A5A, 0x1234_5678, 0xFFFF_FFFF, 0x8000_0001, 0x0F0F_0F0F, 0xDEAD_
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def test_commit_refusal_order(dut):
     tb = await bench(dut, 3203, 200_000)
-    first, second = twins(1, 3203)
+    first, second = twin_profiles(1, 3203)
     await map_keys(tb)
     await tb.load(0, first)
     await tb.commit(0)
@@ -511,7 +504,7 @@ async def test_commit_refusal_order(dut):
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_rollback_superseded(dut):
     tb = await bench(dut, 3204, 150_000)
-    first, second = twins(2, 3204)
+    first, second = twin_profiles(2, 3204)
     await map_keys(tb)
     await tb.load(1, second)
     await tb.load(0, first)
@@ -569,7 +562,7 @@ async def canary_registers(tb):
 @cocotb.test(timeout_time=8, timeout_unit="ms")
 async def test_canary_flag_lifetime(dut):
     tb = await bench(dut, 3205, 250_000)
-    first, second = twins(1, 3205)
+    first, second = twin_profiles(1, 3205)
     await map_keys(tb)
 
     # load and canary with every spare descriptor bit set
@@ -649,7 +642,7 @@ async def test_canary_flag_lifetime(dut):
 async def test_canary_read_errors(dut):
     tb = await bench(dut, 3206, 200_000)
     ports = Ports(tb)
-    first, second = twins(2, 3206)
+    first, second = twin_profiles(2, 3206)
     await map_keys(tb)
     await tb.load(0, first)
     await tb.commit(0)
@@ -725,7 +718,7 @@ async def test_canary_read_errors(dut):
 @cocotb.test(timeout_time=8, timeout_unit="ms")
 async def test_canary_result_registers(dut):
     tb = await bench(dut, 3207, 250_000)
-    first, second = twins(0, 3207)
+    first, second = twin_profiles(0, 3207)
     await tb.load(1, second)
     await map_keys(tb)
     await tb.load(0, first)
@@ -791,7 +784,7 @@ async def test_canary_stopped_past_256(dut):
     tb = await bench(dut, 3212, 250_000)
     ports = Ports(tb)
     rules = PortRules(tb)
-    first, second = twins(0, 3212)
+    first, second = twin_profiles(0, 3212)
     await tb.load(1, second)
     await map_keys(tb)
     await tb.load(0, first)
@@ -908,7 +901,7 @@ async def test_canary_with_early_decision(dut):
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_refused_urgent_doorbell(dut):
     tb = await bench(dut, 3215, 150_000)
-    first, second = twins(2, 3215)
+    first, second = twin_profiles(2, 3215)
     await map_keys(tb)
     await tb.load(0, first)
     await tb.commit(0)
@@ -990,7 +983,7 @@ async def wait_flag(tb, bank, flag, what):
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def test_reset_mid_canary_and_load(dut):
     tb = await bench(dut, 3213, 200_000)
-    first, second = twins(1, 3213)
+    first, second = twin_profiles(1, 3213)
     await map_keys(tb)
     await tb.load(0, first)
     await tb.commit(0)
