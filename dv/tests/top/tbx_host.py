@@ -214,13 +214,20 @@ async def open_groups(tb, groups):
             assert status.code == p.OFG_ST_OK, f"reg_set tag {tag}: code {status.code:#04x}"
 
 
-async def engine_light(tb, profile, keys, bank=0):
-    """Load and commit a profile and map keys to slots 1.. in groups 0.., as
-    engine_with does, opening only the regulators those groups use."""
-    await tb.load(bank, profile)
+async def map_keys(tb, keys):
+    """Map keys to slots 1.. in groups 0.., opening only the regulators those
+    groups use."""
     await open_groups(tb, [slot % 64 for slot in range(len(keys))])
     for slot, key in enumerate(keys):
         await tb.inst_map(key, slot + 1, slot % 64)
+
+
+async def engine_light(tb, profile, keys, bank=0, image=None):
+    """Load and commit a profile (or an image built from it) and map keys as
+    map_keys does, like engine_with but opening only the regulators those
+    groups use."""
+    await tb.load(bank, profile, image=image)
+    await map_keys(tb, keys)
     await tb.commit(bank)
 
 

@@ -16,7 +16,7 @@ from ofgmodel.image import Placement, build_image, group_records
 from ofgmodel.profile import MessageType, derived_entry, field_entry
 from ofgmodel.profiles import BYTE_QUANTIZER, all_buy_profile
 from ofgtb import Testbench
-from tbx_host import counter_delta, engine_light, open_groups, read_counters
+from tbx_host import counter_delta, engine_light, read_counters
 from tbx_profiles import KEY_WIDTH, key_entry, make_profile, tiled_fields
 
 KEYS = [0x00B0_0000 + index for index in range(6)]
@@ -246,11 +246,7 @@ async def test_back_to_back_triggers(dut):
     await tb.start()
     profile, placement = paired_lanes_profile(1314)
     image, _placement = build_image(profile, placement=placement)
-    await tb.load(0, image=image)
-    await open_groups(tb, range(len(KEYS)))
-    for slot, key in enumerate(KEYS):
-        await tb.inst_map(key, slot + 1, slot)
-    await tb.commit(0)
+    await engine_light(tb, profile, KEYS, image=image)
     await good_datagrams(tb, profile, 0x10, 1)
     await tb.check_deferred()
 

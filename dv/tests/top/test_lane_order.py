@@ -13,7 +13,7 @@ from ofgmodel.feed import Quote, build_body
 from ofgmodel.image import build_image, place_nodes
 from ofgmodel.profile import MessageType, constant_entry, derived_entry, field_entry
 from ofgtb import Testbench
-from tbx_host import open_groups
+from tbx_host import engine_light
 from tbx_profiles import key_entry, make_profile
 from test_port_timing import item_word, trigger_for
 
@@ -117,11 +117,7 @@ def dealt_trees(pool, count, seed):
 async def serve(tb, profile, placement, warm_body):
     """Load, map, commit, and one message to take the switch."""
     image, _placement = build_image(profile, placement=placement)
-    await tb.load(0, image=image)
-    await open_groups(tb, range(len(KEYS)))
-    for slot, key in enumerate(KEYS):
-        await tb.inst_map(key, slot + 1, slot)
-    await tb.commit(0)
+    await engine_light(tb, profile, KEYS, image=image)
     tb.send(tb.datagram(0x10, [warm_body]))
     await tb.drain(100)
     await tb.check_deferred()

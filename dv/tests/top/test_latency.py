@@ -17,8 +17,7 @@ from ofgmodel.profile import ROLE_PRICE, ROLE_SIZE, MessageType, derived_entry, 
 from ofgmodel.profiles import BYTE_QUANTIZER, PRICE_BASE, all_buy_profile
 from ofgmodel.vectors import random_quote
 from ofgtb import Testbench
-from tbx_host import (counter_delta, engine_light, latency_limit, measure, open_groups,
-                      read_counters)
+from tbx_host import counter_delta, engine_light, latency_limit, measure, read_counters
 from tbx_profiles import gap_counts, key_entry, make_profile, stacked_placement, tiled_fields
 
 KEYS = [0x00E0_0000 + index for index in range(8)]
@@ -326,11 +325,7 @@ async def lane_conflict_latency(dut, shape, seed):
     stacked = placement.lane_load(STACKED)
     tb.log.info("records of the stacked features on one lane: %d", stacked)
     assert stacked == 4, f"setup: {stacked} stacked records on one lane"
-    await tb.load(0, image=image)
-    await open_groups(tb, [slot % 64 for slot in range(len(KEYS))])
-    for slot, key in enumerate(KEYS):
-        await tb.inst_map(key, slot + 1, slot % 64)
-    await tb.commit(0)
+    await engine_light(tb, profile, KEYS, image=image)
 
     for index in range(24):
         body = build_body(tb.rng, profile, 0, STACKED_LENGTH, Quote(tb.rng.choice(KEYS)),

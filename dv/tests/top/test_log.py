@@ -12,7 +12,7 @@ from ofgmodel.profiles import standard_profile
 from ofgmodel.stats import early_bounds, log_fields
 from ofgtb import Testbench
 from tbx_host import (WriteErrors, counter_delta, engine_light, first_switch, irq_status,
-                      open_groups, read_counters)
+                      map_keys, read_counters)
 
 KEYS = [0x00C8_0000 + index for index in range(8)]
 UNMAPPED = [0x0DEA_0000 + index for index in range(3)]
@@ -307,9 +307,7 @@ async def test_log_messages_without_lookup(dut):
     await tb.load(0, profile)
     tb.send(tb.datagram(0x100, tb.bodies(profile, KEYS[:6])))
     await tb.drain(100)
-    await open_groups(tb, range(len(KEYS)))
-    for slot, key in enumerate(KEYS):
-        await tb.inst_map(key, slot + 1, slot)
+    await map_keys(tb, KEYS)
     await tb.commit(0)
     await first_switch(tb, profile, KEYS)
 

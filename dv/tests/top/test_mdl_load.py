@@ -22,7 +22,7 @@ from ofgmodel.profiles import BYTE_QUANTIZER, all_buy_profile, throughput_profil
 from ofgtb import Testbench
 from tbx_host import (DECERR, SLVERR, ErrorWindow, bank_flags, counter_delta, engine_light,
                       first_switch, frame_summary, load_address, load_expect, measure,
-                      model_load_failed, open_groups, read_counters, ring, stage)
+                      model_load_failed, read_counters, ring, stage)
 from tbx_profiles import make_profile, tiled_fields
 
 KEYS = [0x00B0_0000 + index for index in range(8)]
@@ -139,11 +139,7 @@ async def test_load_refused_active_armed_draining(dut):
     normal = all_buy_profile(3, seed=453)
     slow_image, _placement = build_image(slow)
     await tb.load(1, normal)
-    await tb.load(0, image=slow_image)
-    await open_groups(tb, range(len(KEYS)))
-    for slot, key in enumerate(KEYS):
-        await tb.inst_map(key, slot + 1, slot)
-    await tb.commit(0)
+    await engine_light(tb, slow, KEYS, image=slow_image)
     await first_switch(tb, slow, KEYS)
 
     # the active bank refuses a load and a second commit

@@ -10,7 +10,7 @@ import cocotb
 from ofgmodel.feed import FeedConfig, Quote, build_body
 from ofgmodel.profile import MessageType, message_features
 from ofgtb import Testbench
-from tbx_host import open_groups
+from tbx_host import map_keys
 from tbx_profiles import key_entry, make_profile, probe_ensemble, tiled_fields
 
 KEYS = [0x0050_0000 + index for index in range(4)]
@@ -114,9 +114,7 @@ async def test_field_widths_orders_signs(dut):
     await tb.start()
     rng = random.Random(341)
     types = field_types()
-    await open_groups(tb, range(len(KEYS)))
-    for slot, key in enumerate(KEYS):
-        await tb.inst_map(key, slot + 1, slot)
+    await map_keys(tb, KEYS)
     seq = 0x100
 
     # low bytes: shift 0 and an offset inside the field range
@@ -155,9 +153,7 @@ async def test_quantizer_saturation(dut):
     await tb.start()
     rng = random.Random(342)
     types = field_types()
-    await open_groups(tb, range(len(KEYS)))
-    for slot, key in enumerate(KEYS):
-        await tb.inst_map(key, slot + 1, slot)
+    await map_keys(tb, KEYS)
     seq = 0x200
 
     for phase, bank in ((0, 0), (1, 1)):
@@ -199,9 +195,7 @@ async def test_eight_byte_fields_across_words(dut):
     await tb.start()
     rng = random.Random(343)
     types = wide_field_types()
-    await open_groups(tb, range(len(KEYS)))
-    for slot, key in enumerate(KEYS):
-        await tb.inst_map(key, slot + 1, slot)
+    await map_keys(tb, KEYS)
 
     # 39 bytes a message, so eight messages in a row start at every byte of a word
     quantizers = [(0, 0)] * 64

@@ -17,11 +17,12 @@ from ofgmodel.profile import (ROLE_PRICE, MessageType, constant_entry, derived_e
                               field_entry)
 from ofgmodel.profiles import BUY_ALWAYS, SELL_NEVER
 from ofgtb import Testbench
-from tbx_host import SLVERR, ErrorWindow, Ports, SlowReads, bit, open_groups, read_counters
+from tbx_host import (SLVERR, ErrorWindow, Ports, SlowReads, bit, engine_light, map_keys,
+                      read_counters)
 from tbx_profiles import key_entry, make_profile, twin_profiles
 from test_spec_eval import KEYS, STAMP_MASK, Phases
 from test_spec_model import (CANARY_AT, CANARY_STRIDE, LD_SLVERR, MISMATCH, bench,
-                             canary_registers, canary_words, map_keys, messages, vectors_for)
+                             canary_registers, canary_words, messages, vectors_for)
 from test_spec_model import KEYS as MODEL_KEYS
 
 ITEM_BYTES = 8
@@ -233,11 +234,7 @@ async def test_lane_order(dut):
     runs = [placement.directory[(feature, 0)] for feature in (LANE_G, LANE_X, LANE_H)]
     assert runs == [(0, 96), (96, 15), (111, 9)], f"setup: runs of group 0 {runs}"
     assert item_of_body(LANE_EARLY + 1) == item_of_body(LANE_X_LAST) - 1, "setup: items"
-    await tb.load(0, image=image)
-    await open_groups(tb, range(len(KEYS)))
-    for slot, key in enumerate(KEYS):
-        await tb.inst_map(key, slot + 1, slot)
-    await tb.commit(0)
+    await engine_light(tb, profile, KEYS, image=image)
     phases = Phases(tb)
     phases.bank = 0
 
@@ -761,7 +758,7 @@ async def test_canary_abandoned_after_read_error(dut):
     tb = await bench(dut, 4106, 1_500_000)
     ports = Ports(tb)
     first, second = twin_profiles(2, 4106)
-    await map_keys(tb)
+    await map_keys(tb, MODEL_KEYS)
     await tb.load(0, first)
     await tb.commit(0)
     seq = await messages(tb, first, 0x700)

@@ -15,7 +15,7 @@ from ofgmodel.profiles import all_buy_profile
 from ofgmodel.regulator import SWEEP, window_violations
 from ofgmodel.vectors import canary_rows
 from ofgtb import Testbench
-from tbx_host import (canary, counter_delta, engine_word, first_switch, open_groups,
+from tbx_host import (canary, counter_delta, engine_light, engine_word, first_switch, open_groups,
                       read_counters)
 from tbx_profiles import twin_profiles
 from test_ist_move import MapCommand, check_statuses, ring_all
@@ -208,11 +208,7 @@ async def test_global_regulator_sweep(dut):
     await tb.start()
     profile = all_buy_profile(3, seed=4202)
     keys = [0x0047_0000 + index for index in range(8)]
-    await tb.load(0, profile)
-    await open_groups(tb, range(8))
-    for index, key in enumerate(keys):
-        await tb.inst_map(key, index + 1, index)
-    await tb.commit(0)
+    await engine_light(tb, profile, keys)
     await first_switch(tb, profile, keys)
 
     seq = 0x8000
@@ -319,11 +315,7 @@ async def test_log_drops_never_stall_feed(dut):
     await tb.start()
     profile = all_buy_profile(0, seed=4206)
     keys = [0x0048_0000 + index for index in range(8)]
-    await tb.load(0, profile)
-    await open_groups(tb, range(8))
-    for index, key in enumerate(keys):
-        await tb.inst_map(key, index + 1, index)
-    await tb.commit(0)
+    await engine_light(tb, profile, keys)
     await first_switch(tb, profile, keys)
     bodies = [tb.bodies(profile, [tb.rng.choice(keys) for _ in range(PER_DATAGRAM)])
               for _ in range(LOG_DATAGRAMS)]

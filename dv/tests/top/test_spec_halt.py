@@ -16,7 +16,7 @@ from ofgmodel.regulator import TokenBucket
 from ofgmodel.trigger import TABLE_ENTRIES, Offer, TriggerUnit
 from ofgtb import Testbench
 from scoreboard import STAMP_MASK
-from tbx_host import bit, counter_delta, engine_light, open_groups, read_counters, stage
+from tbx_host import bit, counter_delta, engine_light, read_counters, stage
 from test_abort import KEYS as PAIRED_KEYS
 from test_abort import (LATE_AT, LEFT, QUICK_FEATURE, QUICK_LENGTH, RIGHT, SLOW_FEATURE,
                         paired_lanes_profile)
@@ -631,11 +631,7 @@ async def paired_bench_for(dut, seed):
     bench = PairedBench(tb, ports, profile, PAIRED_KEYS, groups)
     await bench.start_log()
     image, _placement = build_image(profile, placement=placement)
-    await tb.load(0, image=image)
-    await open_groups(tb, groups)
-    for slot, key in enumerate(PAIRED_KEYS):
-        await tb.inst_map(key, slot + 1, groups[slot])
-    await tb.commit(0)
+    await engine_light(tb, profile, PAIRED_KEYS, image=image)
     return await warm(bench)
 
 

@@ -844,11 +844,7 @@ async def test_two_decisions_in_one_cycle(dut):
     bench = Bench(tb, ports, profile, STEER_KEYS, groups)
     await bench.start_log()
     image, _placement = build_image(profile, placement=placement)
-    await tb.load(0, image=image)
-    await open_groups(tb, groups)
-    for slot, key in enumerate(STEER_KEYS):
-        await tb.inst_map(key, slot + 1, groups[slot])
-    await tb.commit(0)
+    await engine_light(tb, profile, STEER_KEYS, image=image)
 
     def body(type_index, length):
         return build_body(tb.rng, profile, type_index, length, Quote(tb.rng.choice(STEER_KEYS)),

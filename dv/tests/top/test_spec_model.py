@@ -20,7 +20,7 @@ from ofgmodel.vectors import canary_rows
 from ofgtb import Testbench
 from tbx_host import (DECERR, SLVERR, ErrorWindow, Ports, SlowReads, canary, canary_command,
                       check_accounting, check_canary_registers, expect_written, load_address,
-                      open_groups, post, rollback_command)
+                      map_keys, post, rollback_command)
 from tbx_profiles import twin_profiles
 from test_spec_receive import PortRules
 
@@ -219,12 +219,6 @@ async def cause_after(tb, cause, action):
 KEYS = [0x00A7_0000 + index for index in range(4)]
 
 
-async def map_keys(tb):
-    await open_groups(tb, range(len(KEYS)))
-    for slot, key in enumerate(KEYS):
-        await tb.inst_map(key, slot + 1, slot)
-
-
 async def messages(tb, profile, seq, count=4):
     keys = [KEYS[index % len(KEYS)] for index in range(count)]
     tb.send(tb.datagram(seq, tb.bodies(profile, keys)))
@@ -285,7 +279,7 @@ async def test_refusals_without_active_bank(dut):
     image, _placement = build_image(second)
     await tb.load(1, image=image, crc=image_crc(image) ^ 0x8000_0000)
     await check_state(tb, "bank 0 clean, bank 1 failed")
-    await map_keys(tb)
+    await map_keys(tb, KEYS)
     await tb.commit(0, at_seq=FAR)
     await check_state(tb, "commit armed with no bank active")
 
@@ -326,7 +320,7 @@ async def serve_with_canaries(tb, seed):
     """Bank 1 active and bank 0 the intact previous bank, both clean with a
     passed canary."""
     first, second = twin_profiles(2, seed)
-    await map_keys(tb)
+    await map_keys(tb, KEYS)
     await tb.load(0, first)
     await canary(tb, 0, vectors_for(tb, first, 3), OK)
     await tb.commit(0, force=False)
@@ -434,7 +428,7 @@ JUNK = [0xA5A5_5A5A, 0x1234_5678, 0xFFFF_FFFF, 0x8000_0001, 0x0F0F_0F0F, 0xDEAD_
 async def test_commit_refusal_order(dut):
     tb = await bench(dut, 3203, 200_000)
     first, second = twin_profiles(1, 3203)
-    await map_keys(tb)
+    await map_keys(tb, KEYS)
     await tb.load(0, first)
     await tb.commit(0)
     seq = await messages(tb, first, 0x200)
@@ -505,7 +499,7 @@ async def test_commit_refusal_order(dut):
 async def test_rollback_superseded(dut):
     tb = await bench(dut, 3204, 150_000)
     first, second = twin_profiles(2, 3204)
-    await map_keys(tb)
+    await map_keys(tb, KEYS)
     await tb.load(1, second)
     await tb.load(0, first)
     await tb.commit(0)
@@ -563,7 +557,7 @@ async def canary_registers(tb):
 async def test_canary_flag_lifetime(dut):
     tb = await bench(dut, 3205, 250_000)
     first, second = twin_profiles(1, 3205)
-    await map_keys(tb)
+    await map_keys(tb, KEYS)
 
     # load and canary with every spare descriptor bit set
     image, _placement = build_image(first)
@@ -643,7 +637,7 @@ async def test_canary_read_errors(dut):
     tb = await bench(dut, 3206, 200_000)
     ports = Ports(tb)
     first, second = twin_profiles(2, 3206)
-    await map_keys(tb)
+    await map_keys(tb, KEYS)
     await tb.load(0, first)
     await tb.commit(0)
     seq = await messages(tb, first, 0x500)
@@ -720,7 +714,7 @@ async def test_canary_result_registers(dut):
     tb = await bench(dut, 3207, 250_000)
     first, second = twin_profiles(0, 3207)
     await tb.load(1, second)
-    await map_keys(tb)
+    await map_keys(tb, KEYS)
     await tb.load(0, first)
     await tb.commit(0)
     await messages(tb, first, 0x600)
@@ -786,7 +780,7 @@ async def test_canary_stopped_past_256(dut):
     rules = PortRules(tb)
     first, second = twin_profiles(0, 3212)
     await tb.load(1, second)
-    await map_keys(tb)
+    await map_keys(tb, KEYS)
     await tb.load(0, first)
     await tb.commit(0)
     await messages(tb, first, 0x700)
@@ -858,7 +852,7 @@ async def test_canary_with_early_decision(dut):
     await tb.write(REG_LOG_BASE_HI, LOG_RING >> 32)
     await tb.write(REG_LOG_SIZE, 64)
     await tb.write(REG_LOG_CTRL, 1)
-    await map_keys(tb)
+    await map_keys(tb, KEYS)
     await tb.load(0, live)
     await tb.commit(0)
     seq = await messages(tb, live, 0xB00)
@@ -902,7 +896,7 @@ async def test_canary_with_early_decision(dut):
 async def test_refused_urgent_doorbell(dut):
     tb = await bench(dut, 3215, 150_000)
     first, second = twin_profiles(2, 3215)
-    await map_keys(tb)
+    await map_keys(tb, KEYS)
     await tb.load(0, first)
     await tb.commit(0)
     seq = await messages(tb, first, 0xA00)
@@ -984,7 +978,7 @@ async def wait_flag(tb, bank, flag, what):
 async def test_reset_mid_canary_and_load(dut):
     tb = await bench(dut, 3213, 200_000)
     first, second = twin_profiles(1, 3213)
-    await map_keys(tb)
+    await map_keys(tb, KEYS)
     await tb.load(0, first)
     await tb.commit(0)
     await messages(tb, first, 0x800)
@@ -1014,7 +1008,7 @@ async def test_reset_mid_canary_and_load(dut):
 
     # both banks load, pass and serve again
     await tb.configure()
-    await map_keys(tb)
+    await map_keys(tb, KEYS)
     await tb.load(0, first)
     await canary(tb, 0, vectors_for(tb, first, 3), OK, slot=2)
     await tb.commit(0, force=False)

@@ -24,7 +24,7 @@ from ofgtb import IMAGE_BASE, PendingFrame, Testbench
 from tbx_frames import (XGMII_ERROR, install_vlan_filter, patch_udp_length, payload_offset,
                         send_with_controls)
 from tbx_host import counter_delta, describe, engine_light, first_switch, load_expect, \
-    open_groups, read_counters
+    map_keys, open_groups, read_counters
 from tbx_profiles import key_entry, landed_features, make_profile, offset_profile, \
     probe_ensemble
 
@@ -988,9 +988,7 @@ async def test_manager_and_stream_port_rules(dut):
 
     # Triggers from both banks go to a throttled sink. A decision that meets a
     # trigger waiting for tready is suppressed as output busy.
-    await open_groups(tb, range(len(PORT_KEYS)))
-    for slot, key in enumerate(PORT_KEYS):
-        await tb.inst_map(key, slot + 1, slot)
+    await map_keys(tb, PORT_KEYS)
     before = await read_counters(tb, [21])
     tb.sink.set_pause_generator(iter(lambda: tb.rng.random() < 0.4, None))
     seq = 0x100

@@ -23,7 +23,8 @@ from ofgmodel.instruments import (DETAIL_MOVED, MAP_ENTRIES, ST_MAP_FULL, ST_OK,
 from ofgmodel.profile import ROLE_PRICE, ROLE_SIZE, MessageType, derived_entry, field_entry
 from ofgmodel.profiles import BUY_ALWAYS, PRICE_BASE, all_buy_profile
 from ofgtb import IMAGE_BASE, Testbench
-from tbx_host import Ports, counter_delta, first_switch, open_groups, read_counters, ring, stage
+from tbx_host import (Ports, counter_delta, engine_light, first_switch, open_groups, read_counters,
+                      ring, stage)
 from tbx_profiles import key_entry, make_profile, probe_ensemble
 from test_ist_move import (MAP, MapCommand, engine_open, line_datagrams, quiet_window,
                            run_edits, shaping)
@@ -461,11 +462,7 @@ async def test_derived_beat_of_cut_messages(dut):
     quantizers[0] = (PRICE_BASE, 8)
     quantizers[3] = (0, 8)
     profile = replace(make_profile(ensemble, types, quantizers, buy=BUY_ALWAYS), early=True)
-    await tb.load(0, profile)
-    await open_groups(tb, [0, 1])
-    for slot, key in enumerate(EARLY_KEYS):
-        await tb.inst_map(key, slot + 1, slot)
-    await tb.commit(0)
+    await engine_light(tb, profile, EARLY_KEYS)
     rng = random.Random(5105)
     seq = 0x400
     cut_seqs = {}

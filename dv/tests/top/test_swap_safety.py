@@ -17,7 +17,7 @@ from ofgmodel.profiles import BUY_ALWAYS, SELL_NEVER, standard_profile
 from ofgmodel.vectors import canary_rows
 from ofgtb import Testbench
 from scoreboard import Scoreboard
-from tbx_host import canary, open_groups, read_counters
+from tbx_host import canary, map_keys, read_counters
 from tbx_profiles import with_ensemble
 
 KEYS = [0x00E8_0000 + index for index in range(8)]
@@ -123,9 +123,7 @@ async def test_swap_under_line_rate(dut):
     await tb.load(0, first)
     await canary(tb, 0, passing_vectors(first, canary_rows(first, tb.rng, 4)), p.OFG_ST_OK,
                  slot=1)
-    await open_groups(tb, [slot % 64 for slot in range(len(KEYS))])
-    for slot, key in enumerate(KEYS):
-        await tb.inst_map(key, slot + 1, slot % 64)
+    await map_keys(tb, KEYS)
     await tb.commit(0, force=False)
     before = await read_counters(tb, [6, 16, p.OFG_STAT_EPOCH])
 
