@@ -28,6 +28,7 @@ CLOCK_PS = 2560
 TOD_BASE = (1 << 32) - 40_000
 XGMII_START = 0xFB
 XGMII_ERROR = 0xFE
+UNKNOWN_TYPE = 0x7F
 IMAGE_BASE = 0x4_8000_0000
 IMAGE_STRIDE = 0x20_0000
 HOST_MEMORY = 1 << 40
@@ -397,6 +398,13 @@ class Testbench:
         types = types or [index for index, entry in enumerate(profile.types) if entry]
         return [build_body(self.rng, profile, self.rng.choice(types), length,
                            random_quote(self.rng, key), self.model.feed) for key in keys]
+
+    def unknown_body(self, length, rng=None):
+        """A message of a type no profile uses, which keeps its frame open."""
+        rng = rng or self.rng
+        body = bytearray(rng.getrandbits(8) for _ in range(length))
+        body[self.model.feed.type_offset] = UNKNOWN_TYPE
+        return bytes(body)
 
     def datagram(self, seq, bodies, corrupt=False, vlan=None, **options):
         payload = build_payload(seq, bodies, self.model.feed)

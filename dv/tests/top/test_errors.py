@@ -15,15 +15,8 @@ from tbx_host import engine_light
 from tbx_profiles import key_entry, make_profile, tiled_fields
 
 KEYS = [0x0000_1000 + index for index in range(8)]
-UNKNOWN_TYPE = 0x7F
 LATE_KEY_AT = 120
 LATE_KEY_LENGTH = 128
-
-
-def long_unknown_body(tb, length=200):
-    body = bytearray(tb.rng.getrandbits(8) for _ in range(length))
-    body[tb.model.feed.type_offset] = UNKNOWN_TYPE
-    return bytes(body)
 
 
 @cocotb.test(timeout_time=3, timeout_unit="ms")
@@ -37,7 +30,7 @@ async def test_bad_fcs_after_trigger(dut):
 
     # the long unknown-type message keeps the frame open well after the trigger
     for corrupt in (False, True, True, False):
-        bodies = tb.bodies(profile, [KEYS[0], KEYS[1]]) + [long_unknown_body(tb)]
+        bodies = tb.bodies(profile, [KEYS[0], KEYS[1]]) + [tb.unknown_body(200)]
         tb.send(tb.datagram(seq, bodies, corrupt=corrupt))
         seq += 3
 
@@ -123,7 +116,7 @@ async def test_message_framing(dut):
     tail = bytes(2) + b"\x00\x20" + bytes(32)
     tb.send(with_fcs(udp_frame(build_payload(seq, bodies, tb.model.feed, tail=tail), rx)))
     seq += 3
-    bodies = tb.bodies(profile, KEYS[3:5]) + [long_unknown_body(tb, 30)] + tb.bodies(profile, KEYS[5:6])
+    bodies = tb.bodies(profile, KEYS[3:5]) + [tb.unknown_body(30)] + tb.bodies(profile, KEYS[5:6])
     tb.send(tb.datagram(seq, bodies))
     seq += 4
     bodies = tb.bodies(profile, KEYS[:2])

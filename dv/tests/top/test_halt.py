@@ -57,7 +57,6 @@ async def test_halt_with_tready_low(dut):
 HELD_KEYS = [0x0007_0000 + index for index in range(4)]
 SHORT_BODY = 16
 FILLER_BODY = 400
-UNKNOWN_TYPE = 0x7F
 GLOBAL = 64
 MASK32 = 0xFFFF_FFFF
 STAGE_COUNTERS = list(range(p.OFG_STAT_TRIGGER, p.OFG_STAT_CANCEL + 1)) + [p.OFG_STAT_CONFIRM]
@@ -187,13 +186,6 @@ class HaltProbe:
                     self.response_latency[p.OFG_REG_DOORBELL], self.release_latency)
 
 
-def filler(tb):
-    """A long message of a type no bank knows, which keeps its frame open."""
-    body = bytearray(tb.rng.getrandbits(8) for _ in range(FILLER_BODY))
-    body[tb.model.feed.type_offset] = UNKNOWN_TYPE
-    return bytes(body)
-
-
 def short_profile(seed):
     return all_buy_profile(0, seed=seed, length=SHORT_BODY, fields=4, derived_count=2)
 
@@ -247,7 +239,7 @@ async def held_round(tb, probe, profile, seq, release, waiting=True):
 
     # two triggers leave, then tready falls before their frame ends
     tb.send(tb.datagram(seq, tb.bodies(profile, HELD_KEYS[:2], length=SHORT_BODY)
-                        + [filler(tb)]))
+                        + [tb.unknown_body(FILLER_BODY)]))
     await tb.wait_until(lambda: len(tb.records) >= first + 2, 3000, "two triggers")
     tb.sink.pause = True
     await tb.wait_until(lambda: probe.presented_kind() == p.OFG_REC_CONFIRM, 4000,

@@ -69,7 +69,6 @@ LONG_TYPE, SHORT_TYPE = 0, 1
 LONG_BODY = 32
 SHORT_BODY = 16
 FIELDS = 4
-UNKNOWN_TYPE = 0x7F
 MAX_FRAME = 1518
 TABLE_ENTRIES = 64
 PROBE_MESSAGES = 72
@@ -752,11 +751,6 @@ class HaltBench:
         return build_body(self.rng, self.profile, type_index, length, random_quote(self.rng, key),
                           self.tb.model.feed)
 
-    def filler(self):
-        body = bytearray(self.rng.getrandbits(8) for _ in range(self.rng.randint(60, 700)))
-        body[self.tb.model.feed.type_offset] = UNKNOWN_TYPE
-        return bytes(body)
-
     def frame(self):
         """One datagram and the cycles to leave after it, so that short
         messages do not fill the payload FIFO."""
@@ -766,7 +760,8 @@ class HaltBench:
         bodies = [self.body(type_index, self.key())
                   for _ in range(self.rng.randint(1, most))]
         if self.rng.random() < style["filler"]:
-            bodies.insert(self.rng.randint(0, len(bodies)), self.filler())
+            position = self.rng.randint(0, len(bodies))
+            bodies.insert(position, self.tb.unknown_body(self.rng.randint(60, 700), self.rng))
         corrupt = self.rng.random() < style["corrupt"]
         while len(bodies) > 1 and len(self.tb.datagram(self.seq, bodies)) > MAX_FRAME:
             bodies.pop()

@@ -76,13 +76,12 @@ def stall_frames(tb, datagrams, seq, burst, stall):
     """The stalled datagram carries burst short messages of an unknown type,
     or in their place one unknown-type message of the same length."""
     short = bytes([UNKNOWN_TYPE]) + SHORT_KEY.to_bytes(4, "big")
-    filler = bytearray(tb.rng.getrandbits(8) for _ in range(burst * SHORT_BYTES - 2))
-    filler[tb.model.feed.type_offset] = UNKNOWN_TYPE
+    filler = tb.unknown_body(burst * SHORT_BYTES - 2)
     frames = []
     for index, (ahead, behind) in enumerate(datagrams):
         bodies = list(ahead)
         if index == STALLED_DATAGRAM:
-            bodies += [short] * burst if stall else [bytes(filler)]
+            bodies += [short] * burst if stall else [filler]
         bodies += behind
         payload = build_payload(seq, bodies, tb.model.feed)
         payload += bytes(PAYLOAD - len(payload))

@@ -14,16 +14,8 @@ from tbx_host import (check_accounting, counter_delta, describe, engine_light, f
                       latency_limit, read_counters, stage)
 
 STAMP_MASK = (1 << 39) - 1
-UNKNOWN_TYPE = 0x7F
 TRIGGER, CONFIRM, CANCEL = p.OFG_REC_TRIGGER, p.OFG_REC_CONFIRM, p.OFG_REC_CANCEL
 KIND_NAMES = {TRIGGER: "trigger", CONFIRM: "confirm", CANCEL: "cancel"}
-
-
-def filler(tb, length=200):
-    """A message of a type no bank knows, which keeps its frame open."""
-    body = bytearray(tb.rng.getrandbits(8) for _ in range(length))
-    body[tb.model.feed.type_offset] = UNKNOWN_TYPE
-    return bytes(body)
 
 
 def timing_of(tb, stamp):
@@ -217,7 +209,7 @@ async def halt_round(tb, profile, seq):
     """One buy and a long unknown-type message in one good frame. Returns the
     model's frame result and the frame's timing once its start is seen."""
     frames = len(tb.frame_results)
-    bodies = tb.bodies(profile, HALT_KEYS[:1]) + [filler(tb)]
+    bodies = tb.bodies(profile, HALT_KEYS[:1]) + [tb.unknown_body(200)]
     await send_alone(tb, tb.datagram(seq, bodies))
     await tb.wait_until(lambda: len(tb.frame_results) > frames, 2000, "frame start")
     result = tb.frame_results[frames]

@@ -44,7 +44,6 @@ SHORT_LIMIT = 32
 FIELDS = 4
 DERIVED = ((0, 4), (3, 5), (5, 6))
 CONSTANT_FEATURE = 7
-UNKNOWN_TYPE = 0x7F
 MAX_FRAME = 1518
 MOST_MESSAGES = 42
 CANARY_VECTORS = 8
@@ -255,9 +254,8 @@ class SoakBench(HaltBench):
         types = [self.message_type(line) for _ in range(count)]
         bodies = [self.body(type_index, self.key()) for type_index in types]
         if not line and self.rng.random() < style["filler"]:
-            body = bytearray(self.rng.getrandbits(8) for _ in range(self.rng.randint(60, 500)))
-            body[self.tb.model.feed.type_offset] = UNKNOWN_TYPE
-            bodies.insert(self.rng.randint(0, len(bodies)), bytes(body))
+            body = self.tb.unknown_body(self.rng.randint(60, 500), self.rng)
+            bodies.insert(self.rng.randint(0, len(bodies)), body)
             types.append(None)
         while len(bodies) > 1 and len(self.tb.datagram(self.seq, bodies)) > MAX_FRAME:
             bodies.pop()

@@ -25,7 +25,6 @@ KEYS = [0x000A_1000 + index for index in range(4)]
 GLOBAL = 64
 SHORT_BODY = 16
 FILLER_BODY = 1200
-UNKNOWN_TYPE = 0x7F
 LOG_BASE = 0x7_4000_0000
 LOG_SIZE = 4096
 MASK32 = 0xFFFF_FFFF
@@ -239,11 +238,6 @@ class Bench:
             bucket.set(255, 255, 255)
             bucket.tokens = 255
         return TriggerUnit(buckets)
-
-    def filler(self):
-        body = bytearray(self.tb.rng.getrandbits(8) for _ in range(FILLER_BODY))
-        body[self.tb.model.feed.type_offset] = UNKNOWN_TYPE
-        return bytes(body)
 
     # ------------------------------------------------------------------------
     # Frames
@@ -799,7 +793,7 @@ async def test_resume_reuses_withdrawn_entry(dut):
     await bench.check_waiting(waiting, held, first - 1)
 
     # new buy ahead of a message that outlasts the cancels, released once decided
-    late_frame, timing = await bench.send(body + [bench.filler()])
+    late_frame, timing = await bench.send(body + [bench.tb.unknown_body(FILLER_BODY)])
     assert timing.lane == lane, f"setup: frame started in lane {timing.lane}, calibrated {lane}"
     [late] = [message for message in late_frame.messages if message.candidate]
     released = timing.start_cycle + lags[0] + 4

@@ -751,7 +751,6 @@ SLOW_TYPE = 0
 QUICK_TYPE = 1
 QUICK_FIELD_AT = 38
 QUICK_BODY = 40
-UNKNOWN_STEER = 0x7F
 
 
 def steer_tree(right, rng, spine=None):
@@ -850,11 +849,6 @@ async def test_two_decisions_in_one_cycle(dut):
         return build_body(tb.rng, profile, type_index, length, Quote(tb.rng.choice(STEER_KEYS)),
                           tb.model.feed)
 
-    def inert(length):
-        data = bytearray(tb.rng.getrandbits(8) for _ in range(length))
-        data[tb.model.feed.type_offset] = UNKNOWN_STEER
-        return bytes(data)
-
     async def lags(bodies):
         held = await read_counters(tb, [p.OFG_STAT_TPL_HELD])
         result, timing = await bench.send(bodies)
@@ -871,8 +865,8 @@ async def test_two_decisions_in_one_cycle(dut):
     alone = []
     for pad in STEER_PADS:
         length = STEER_KEY_END + 1 + pad
-        slow = await lags([body(SLOW_TYPE, length), inert(QUICK_BODY)])
-        quick = await lags([inert(length), body(QUICK_TYPE, QUICK_BODY)])
+        slow = await lags([body(SLOW_TYPE, length), tb.unknown_body(QUICK_BODY)])
+        quick = await lags([tb.unknown_body(length), body(QUICK_TYPE, QUICK_BODY)])
         alone.append((pad, slow, quick))
     await tb.drain(100)
     decided = await bench.decisions()

@@ -51,7 +51,6 @@ OUTCOMES = [TRIGGERS, HALTED, DISABLED, NO_GROUP, NO_GLOBAL, BUSY, TABLE_FULL, C
 LOG_COUNTERS = [LOG_WRITTEN, RING_FULL, FIFO_FULL, LOG_ERRORS]
 
 OP_MDL_LOAD, OP_MDL_CANARY, OP_REG_SET = 1, 2, 7
-UNKNOWN_TYPE = 0x7F
 LONG_BODY = 1000
 RECORD_FIFO = 128
 MASK32 = 0xFFFF_FFFF
@@ -64,13 +63,6 @@ def stream_kind(dut):
 
 def descriptor(op, tag, words=()):
     return [op | (tag & 0xFF) << 8] + list(words) + [0] * (7 - len(words))
-
-
-def long_unknown_body(tb, length=LONG_BODY):
-    """A message of a type no bank knows, to keep a frame open."""
-    body = bytearray(tb.rng.getrandbits(8) for _ in range(length))
-    body[tb.model.feed.type_offset] = UNKNOWN_TYPE
-    return bytes(body)
 
 
 def expect_counts(wrong, delta, what, **counts):
@@ -192,7 +184,7 @@ async def test_trigger_waiting_behind_held_confirm(dut):
         before = await read_counters(tb, OUTCOMES)
 
         # two triggers leave, then tready falls before the frame ends
-        tb.send(tb.datagram(seq, tb.bodies(profile, HOLD_KEYS[:2]) + [long_unknown_body(tb)]))
+        tb.send(tb.datagram(seq, tb.bodies(profile, HOLD_KEYS[:2]) + [tb.unknown_body(LONG_BODY)]))
         seq += 3
         await tb.wait_until(lambda: len(tb.records) >= first_record + 2, 3000,
                             "two triggers of the long frame")
@@ -1073,7 +1065,7 @@ async def test_resume_with_cancels_queued(dut):
     await stage(tb, host.eng_halt(tb.next_tag()))
     before = await read_counters(tb, OUTCOMES)
     first_record = len(tb.records)
-    tb.send(tb.datagram(seq, tb.bodies(profile, QUEUED_KEYS[:3]) + [long_unknown_body(tb)]))
+    tb.send(tb.datagram(seq, tb.bodies(profile, QUEUED_KEYS[:3]) + [tb.unknown_body(LONG_BODY)]))
     long_frame = seq
     seq += 4
     await tb.wait_until(lambda: len(tb.records) >= first_record + 3, 3000, "three triggers")

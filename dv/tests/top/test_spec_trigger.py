@@ -19,7 +19,6 @@ from test_log import LogHost, check_records, mixed_datagram, mixed_engine
 GLOBAL = 64
 KEY_BASE = 0x00E0_0000
 UNMAPPED_KEY = 0x0EAD_0000
-UNKNOWN_TYPE = 0x7F
 OUTCOMES = list(range(16, 24))
 TRIGGERS, HALTED, DISABLED, NO_GROUP, NO_GLOBAL, BUSY, TABLE_FULL, CANCELS = OUTCOMES
 LOG_WRITTEN, RING_FULL, FIFO_FULL = 34, 35, 36
@@ -417,10 +416,9 @@ async def test_halt_counts_and_keeps_tokens(dut):
     # two triggers, the frame kept open by a long unknown message
     for index, word in enumerate(host.eng_halt(tb.next_tag())):
         await tb.write(p.OFG_REG_DESC0 + 4 * index, word)
-    long_body = bytearray(tb.rng.getrandbits(8) for _ in range(LONG_BODY))
-    long_body[tb.model.feed.type_offset] = UNKNOWN_TYPE
+    long_body = tb.unknown_body(LONG_BODY)
     before = await read_counters(tb, OUTCOMES)
-    tb.send(tb.datagram(seq, tb.bodies(profile, [key, key]) + [bytes(long_body)]))
+    tb.send(tb.datagram(seq, tb.bodies(profile, [key, key]) + [long_body]))
     seq += 3
     await tb.wait_until(lambda: len(tb.records) >= 2, 3000, "two triggers")
     tb.model.halt()

@@ -114,10 +114,7 @@ def burst_bodies(tb, cause):
 
 def filler_body(tb, bodies):
     """One unknown-type message over the bytes of a burst."""
-    length = sum(len(body) + 2 for body in bodies) - 2
-    filler = bytearray(tb.rng.getrandbits(8) for _ in range(length))
-    filler[tb.model.feed.type_offset] = UNKNOWN_TYPE
-    return bytes(filler)
+    return tb.unknown_body(sum(len(body) + 2 for body in bodies) - 2)
 
 
 # ============================================================================
