@@ -5,6 +5,7 @@
 
 import struct
 
+from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.eth import XgmiiFrame
 
 from ofgmodel.engine import FrameResult
@@ -56,6 +57,21 @@ def padded_fcs(frame, fill):
 
 def payload_offset(frame):
     return udp_at(frame) + UDP_HEADER
+
+
+# ----------------------------------------------------------------------------
+# One frame from an idle source
+# ----------------------------------------------------------------------------
+async def send_alone(tb, frame, lane4=False, gap=30):
+    """Queue a frame once the source is idle and gap more cycles have passed.
+
+    The source starts in lane 4 by itself when inter-frame gap is left over,
+    so the start lane is only under control after an idle cycle.
+    """
+    while not tb.xgmii.empty() or tb.xgmii.active:
+        await RisingEdge(tb.dut.clk)
+    await ClockCycles(tb.dut.clk, gap)
+    tb.send(frame, lane4=lane4)
 
 
 # ----------------------------------------------------------------------------

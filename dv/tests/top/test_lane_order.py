@@ -6,13 +6,13 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
 
 from ofgmodel.ensemble import Ensemble, Tree
 from ofgmodel.feed import Quote, build_body
 from ofgmodel.image import build_image, place_nodes
 from ofgmodel.profile import MessageType, constant_entry, derived_entry, field_entry
 from ofgtb import Testbench
+from tbx_frames import send_alone
 from tbx_host import engine_light
 from tbx_profiles import key_entry, make_profile
 from test_port_timing import item_word, trigger_for
@@ -123,15 +123,6 @@ async def serve(tb, profile, placement, warm_body):
     await tb.check_deferred()
 
 
-async def send_alone(tb, frame):
-    """One frame into an idle receive side, starting in lane 0."""
-    while not tb.xgmii.empty() or tb.xgmii.active:
-        await RisingEdge(tb.dut.clk)
-    await ClockCycles(tb.dut.clk, 40)
-    tb.send(frame, lane4=False)
-    await tb.drain(60)
-
-
 def report(tb, problems):
     for line in problems:
         tb.board.error(line)
@@ -236,7 +227,8 @@ async def test_fields_ahead_of_own_derived(dut):
             fill = {feature: VALUE for feature in FIELDS}
             body = build_body(tb.rng, profile, type_index, OWN_LENGTH,
                               Quote(KEYS[round_number % len(KEYS)], fill=fill), tb.model.feed)
-            await send_alone(tb, tb.datagram(seq, [body]))
+            await send_alone(tb, tb.datagram(seq, [body]), gap=40)
+            await tb.drain(60)
             record = trigger_for(tb, seq)
             seq += 1
             if record is None:
@@ -360,7 +352,8 @@ async def test_fields_ahead_of_older_derived(dut):
                 bodies.append(build_body(tb.rng, profile, 1 + younger_index, YOUNGER_LENGTH,
                                          Quote(KEYS[1 + round_number], fill=fill),
                                          tb.model.feed))
-            await send_alone(tb, tb.datagram(seq, bodies))
+            await send_alone(tb, tb.datagram(seq, bodies), gap=40)
+            await tb.drain(60)
             first = trigger_for(tb, seq)
             second = trigger_for(tb, seq + 1) if younger_index is not None else None
             case = "alone" if younger_index is None else \

@@ -6,7 +6,6 @@
 import random
 
 import cocotb
-from cocotb.triggers import RisingEdge
 
 from ofgmodel.ensemble import (INT16_MAX, Ensemble, Tree, dealt_ensemble, even_deal,
                                shape_depth, shape_group_nodes, shape_trees,
@@ -17,20 +16,12 @@ from ofgmodel.profile import ROLE_PRICE, ROLE_SIZE, MessageType, derived_entry, 
 from ofgmodel.profiles import BYTE_QUANTIZER, PRICE_BASE, all_buy_profile
 from ofgmodel.vectors import random_quote
 from ofgtb import Testbench
+from tbx_frames import send_alone
 from tbx_host import counter_delta, engine_light, latency_limit, measure, read_counters
 from tbx_profiles import gap_counts, key_entry, make_profile, stacked_placement, tiled_fields
 
 KEYS = [0x00E0_0000 + index for index in range(8)]
 STAMP_MASK = (1 << 39) - 1
-
-
-async def send_alone(tb, frame):
-    """One frame at a time from an idle source, so it starts in lane 0."""
-    while not tb.xgmii.empty() or tb.xgmii.active:
-        await RisingEdge(tb.dut.clk)
-    for _ in range(30):
-        await RisingEdge(tb.dut.clk)
-    tb.send(frame, lane4=False)
 
 
 def report(tb, case, shape):

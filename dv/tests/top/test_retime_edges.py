@@ -20,6 +20,7 @@ from ofgmodel.regulator import TokenBucket, window_violations
 from ofgmodel.trigger import TRIGGER, Offer, TriggerUnit
 from ofgmodel.vectors import random_quote
 from ofgtb import Testbench
+from tbx_frames import send_alone
 from tbx_host import (counter_delta, describe, engine_light, first_switch, measure,
                       read_counters, ring, stage)
 from tbx_profiles import make_profile, tiny_types
@@ -514,13 +515,6 @@ async def logged_engine(tb, profile, keys):
     host = LogHost(tb, LOG_BASE, LOG_SLOTS)
     await host.start()
     return host
-
-
-async def send_alone(tb, frame, lane4):
-    while not tb.xgmii.empty() or tb.xgmii.active:
-        await RisingEdge(tb.dut.clk)
-    await ClockCycles(tb.dut.clk, 30)
-    tb.send(frame, lane4=lane4)
 
 
 async def check_log(tb, host):

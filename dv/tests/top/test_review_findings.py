@@ -10,6 +10,7 @@ from ofgmodel import host
 from ofgmodel import params as p
 from ofgmodel.profiles import all_buy_profile
 from ofgtb import Testbench
+from tbx_frames import send_alone
 from tbx_host import (check_accounting, counter_delta, describe, engine_light, first_switch,
                       latency_limit, read_counters, stage)
 
@@ -24,14 +25,6 @@ def timing_of(tb, stamp):
 
 def needed_cycle(record, latency):
     return record.valid_cycle - latency
-
-
-async def send_alone(tb, frame):
-    """One frame from an idle source, so it starts in lane 0 after a fixed gap."""
-    while not tb.xgmii.empty() or tb.xgmii.active:
-        await RisingEdge(tb.dut.clk)
-    await ClockCycles(tb.dut.clk, 30)
-    tb.send(frame, lane4=False)
 
 
 # ============================================================================

@@ -4,13 +4,12 @@
 # ============================================================================
 
 import cocotb
-from cocotb.triggers import RisingEdge
 
 from ofgmodel.feed import build_payload
 from ofgmodel.frames import fcs, rx_check, udp_frame, with_fcs
 from ofgmodel.profiles import all_buy_profile
 from ofgtb import Testbench
-from tbx_frames import patch_udp_length
+from tbx_frames import patch_udp_length, send_alone
 from tbx_host import counter_delta, describe, engine_light, first_switch, read_counters
 
 FRAME_COUNTERS = [0, 1, 2, 3, 4, 5, 6, 7, 43, 44]
@@ -58,20 +57,12 @@ def expected_counts(tb, frame):
     return counts, result
 
 
-async def send_alone(tb, frame, lane4):
-    """One frame from an idle source, so the start lane is the one asked for."""
-    while not tb.xgmii.empty() or tb.xgmii.active:
-        await RisingEdge(tb.dut.clk)
-    await RisingEdge(tb.dut.clk)
-    tb.send(frame, lane4=lane4)
-
-
 async def frame_steps(tb, frame, lane4, extra=()):
     """Send one frame alone and return the steps of the frame counters and of
     the extra counters once the frame has been counted."""
     indices = FRAME_COUNTERS + list(extra)
     before = await read_counters(tb, indices)
-    await send_alone(tb, frame, lane4)
+    await send_alone(tb, frame, lane4, gap=1)
     await tb.traffic_idle(COUNT_SETTLE)
     return counter_delta(before, await read_counters(tb, indices))
 

@@ -4,7 +4,6 @@
 # ============================================================================
 
 import cocotb
-from cocotb.triggers import RisingEdge
 from scapy.layers.inet import IPOption
 
 from ofgmodel import params as p
@@ -16,24 +15,12 @@ from ofgmodel.profiles import all_buy_profile
 from ofgtb import Testbench
 from tbx_frames import (XGMII_ERROR, XGMII_IDLE, XGMII_SEQUENCE, install_vlan_filter,
                         padded_fcs, patch_ethertype, patch_udp_length, payload_offset,
-                        send_with_controls)
+                        send_alone, send_with_controls)
 from tbx_host import counter_delta, describe, engine_light, read_counters
 from tbx_profiles import make_profile, tiny_types
 
 KEYS = [0x0010_0000 + index for index in range(6)]
 GROUP_TWO = "239.2.2.2"
-
-
-async def send_alone(tb, frame, lane4=False, note=""):
-    """Queue a frame once the source is idle.
-
-    The source starts in lane 4 by itself when inter-frame gap is left over,
-    so the start lane is only under control after an idle cycle.
-    """
-    while not tb.xgmii.empty() or tb.xgmii.active:
-        await RisingEdge(tb.dut.clk)
-    await RisingEdge(tb.dut.clk)
-    tb.send(frame, lane4=lane4, note=note)
 
 
 def phase_results(tb, first):
@@ -59,7 +46,7 @@ async def test_start_and_terminate_lanes(dut):
                 tb.bodies(profile, KEYS[1:2])
             frame = tb.datagram(seq, bodies)
             seq += 2
-            await send_alone(tb, frame, lane4=lane4)
+            await send_alone(tb, frame, lane4=lane4, gap=1)
             sent.append(len(frame))
     await tb.drain()
 

@@ -6,7 +6,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import RisingEdge
 
 from ofgmodel import params as p
 from ofgmodel.ensemble import Ensemble, Tree, random_ensemble
@@ -18,6 +18,7 @@ from ofgmodel.profiles import (PRICE_BASE, SELL_NEVER, _quantizers, random_templ
                                standard_profile)
 from ofgmodel.vectors import random_quote
 from ofgtb import Testbench
+from tbx_frames import send_alone
 from tbx_host import bit, engine_light, first_switch, latency_limit, measure
 from tbx_profiles import KEY_FEATURE, make_profile
 from test_log import LogHost
@@ -122,14 +123,6 @@ async def service(tb, profile, keys):
     await host.start()
     edge_of = await probe.calibrate()
     return Admission(tb, probe, host, edge_of)
-
-
-async def send_alone(tb, frame):
-    """One frame from an idle source, so it starts in lane 0."""
-    while not tb.xgmii.empty() or tb.xgmii.active:
-        await RisingEdge(tb.dut.clk)
-    await ClockCycles(tb.dut.clk, 30)
-    tb.send(frame, lane4=False)
 
 
 # ============================================================================
