@@ -528,7 +528,8 @@ class HaltBench:
         self.hold = False
         self.opened = False
         self.released = None
-        self.settings = {index: None for index in REGULATORS}
+        self.regulator_list = list(REGULATORS)
+        self.settings = {index: None for index in self.regulator_list}
         self.cycle_offset = None
         self.log_index = 0
         self.decided = {}
@@ -603,7 +604,7 @@ class HaltBench:
         tb = self.tb
         fill = 0
         tags = []
-        for index in REGULATORS:
+        for index in self.regulator_list:
             setting = choose(index)
             self.settings[index] = setting
             sigma, num, den = setting

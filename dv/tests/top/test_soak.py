@@ -23,7 +23,7 @@ from ofgtb import Testbench
 from tbx_host import canary, check_accounting
 from tbx_profiles import with_ensemble
 from test_halt_random import (ACTIONS_HALTED, ACTIONS_RUNNING, GLOBAL, HALT, LOG_BASE, LOG_SIZE,
-                              OPEN, RESUME, SWEEP, HaltBench)
+                              RESUME, HaltBench)
 
 # ============================================================================
 # Instruments and message layouts
@@ -193,32 +193,6 @@ class SoakBench(HaltBench):
         await tb.drain(100)
         await tb.check_deferred()
         await self.decisions(len(tb.board.order))
-
-    # ------------------------------------------------------------------------
-    # Regulators
-    # ------------------------------------------------------------------------
-    async def regulators(self, choose):
-        tb = self.tb
-        fill = 0
-        tags = []
-        for index in self.regulator_list:
-            setting = choose(index)
-            self.settings[index] = setting
-            sigma, num, den = setting
-            fill = max(fill, -(-sigma * den // num))
-            tags.append(await tb.reg_set(index, sigma, num, den, wait=False))
-        for tag in tags:
-            status = await tb.wait_status(tag)
-            if status.code != p.OFG_ST_OK:
-                tb.board.error(f"reg_set tag {tag}: code {status.code:#04x}")
-
-        # every bucket full, so the replay starts from sigma tokens
-        await ClockCycles(tb.dut.clk, fill + 40)
-
-    def random_setting(self, index):
-        if self.rng.random() < self.style["tight"]:
-            return self.rng.choice(SWEEP)
-        return OPEN
 
     # ------------------------------------------------------------------------
     # Traffic
