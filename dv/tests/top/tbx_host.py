@@ -503,12 +503,14 @@ def bit(signal):
 
 
 class Ports:
-    """Read bursts and beats on m_axi, BVALID and irq rises, by cycle."""
+    """Read bursts and beats on m_axi, read address handshakes on s_axil,
+    BVALID and irq rises, by cycle."""
 
     def __init__(self, tb):
         self.tb = tb
         self.reads = []
         self.beats = []
+        self.address_reads = []
         self.bvalid_rises = []
         self.irq_rises = []
         self.write_latency = 0
@@ -525,6 +527,8 @@ class Ports:
                                    int(dut.m_axi_arlen.value) + 1))
             if bit(dut.m_axi_rvalid) and bit(dut.m_axi_rready):
                 self.beats.append((cycle, bit(dut.m_axi_rlast)))
+            if bit(dut.s_axil_arvalid) and bit(dut.s_axil_arready):
+                self.address_reads.append(cycle)
             now = bit(dut.s_axil_bvalid)
             if now and not bvalid:
                 self.bvalid_rises.append(cycle)

@@ -13,7 +13,7 @@ from ofgmodel.frames import udp_frame, with_fcs
 from ofgmodel.profile import (ROLE_PRICE, MessageType, Profile, constant_entry, derived_entry,
                               field_entry)
 from ofgtb import PendingFrame, Testbench
-from tbx_host import bit, canary_command, descriptor, engine_light, first_switch, stage
+from tbx_host import Ports, canary_command, descriptor, engine_light, first_switch, stage
 from tbx_profiles import key_entry
 from test_canary_stop import finish, last_comparison, serve, vectors_for
 from test_spec_gaps import back_to_back, raw_read, raw_write
@@ -196,36 +196,6 @@ SETTLE           = 200
 SPARE_DESCRIPTOR = p.OFG_REG_DESC0 + 4 * 7
 
 
-class HostTiming:
-    """Doorbell responses, interrupt rises and AXI4-Lite read handshakes by
-    testbench cycle, with the attributes the canary stop helpers expect."""
-
-    def __init__(self, tb):
-        self.tb = tb
-        self.bvalid_rises = []
-        self.irq_rises = []
-        self.address_reads = []
-        self.write_latency = 0
-        self.task = cocotb.start_soon(self._run())
-
-    async def _run(self):
-        dut = self.tb.dut
-        bvalid = irq = 0
-        while True:
-            await RisingEdge(dut.clk)
-            cycle = self.tb.cycle
-            if bit(dut.s_axil_arvalid) and bit(dut.s_axil_arready):
-                self.address_reads.append(cycle)
-            now = bit(dut.s_axil_bvalid)
-            if now and not bvalid:
-                self.bvalid_rises.append(cycle)
-            bvalid = now
-            now = bit(dut.irq)
-            if now and not irq:
-                self.irq_rises.append(cycle)
-            irq = now
-
-
 async def leads(tb, ports):
     """Cycles from the start of a hand-driven write to its BVALID, and of a
     hand-driven read to its address handshake."""
@@ -342,7 +312,7 @@ async def test_canary_word_behind_bad_opcode(dut):
     a STATUS_CNT read one and two edges after the canary edge."""
     tb = Testbench(dut, seed=9102, watchdog=200_000)
     await tb.start()
-    ports = HostTiming(tb)
+    ports = Ports(tb)
     _first, second, _third = await serve(tb, 9102)
     vectors = vectors_for(tb, second, CANARY_VECTORS)
     last = await last_comparison(tb, ports, vectors)
