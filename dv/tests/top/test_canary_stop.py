@@ -69,10 +69,11 @@ def vectors_for(tb, profile, count):
 class Feed:
     """Datagrams queued back to back, so rx never idles long enough for a vector."""
 
-    def __init__(self, tb, profile, seq, messages=12):
+    def __init__(self, tb, profile, seq, messages=12, keys=KEYS):
         self.tb = tb
         self.profile = profile
         self.seq = seq
+        self.keys = list(keys)
         self.messages = messages
         self.running = True
         self.task = cocotb.start_soon(self._run())
@@ -81,7 +82,7 @@ class Feed:
         tb = self.tb
         while self.running:
             if tb.xgmii.count() < 2:
-                keys = [tb.rng.choice(KEYS) for _ in range(self.messages)]
+                keys = [tb.rng.choice(self.keys) for _ in range(self.messages)]
                 tb.send(tb.datagram(self.seq, tb.bodies(self.profile, keys)))
                 self.seq = (self.seq + self.messages) & MASK
             await RisingEdge(tb.dut.clk)

@@ -65,26 +65,12 @@ def unmuted(tb, state):
     tb.board.log = board_log
 
 
-class LineFeed:
-    """Back-to-back datagrams of 32-byte messages on the given keys."""
+class LineFeed(Feed):
+    """Back-to-back datagrams of 32-byte messages on the given keys, stopped
+    without waiting for the messages to retire."""
 
     def __init__(self, tb, profile, seq, keys, messages=40):
-        self.tb = tb
-        self.profile = profile
-        self.seq = seq
-        self.keys = list(keys)
-        self.messages = messages
-        self.running = True
-        self.task = cocotb.start_soon(self._run())
-
-    async def _run(self):
-        tb = self.tb
-        while self.running:
-            if tb.xgmii.count() < 2:
-                keys = [tb.rng.choice(self.keys) for _ in range(self.messages)]
-                tb.send(tb.datagram(self.seq, tb.bodies(self.profile, keys)))
-                self.seq = (self.seq + self.messages) & 0xFFFF_FFFF
-            await RisingEdge(tb.dut.clk)
+        super().__init__(tb, profile, seq, messages, keys)
 
     async def stop(self):
         self.running = False
