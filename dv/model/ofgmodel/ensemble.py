@@ -108,6 +108,17 @@ def decide(score, buy, sell):
     return 0
 
 
+def verdict(lower, upper, buy, sell):
+    """Decision that bounds on the score already fix, or None."""
+    if lower >= buy:
+        return 1
+    if upper <= sell:
+        return 2
+    if lower > sell and upper < buy:
+        return 0
+    return None
+
+
 # ----------------------------------------------------------------------------
 # Random generation
 # ----------------------------------------------------------------------------
@@ -244,17 +255,7 @@ def early_decision_step(ensemble, values, steps, buy, sell):
     """
     lower = ensemble.lower_sum
     upper = ensemble.upper_sum
-
-    def verdict():
-        if lower >= buy:
-            return 1
-        if upper <= sell:
-            return 2
-        if lower > sell and upper < buy:
-            return 0
-        return None
-
-    decision = verdict()
+    decision = verdict(lower, upper, buy, sell)
     if decision is not None:
         return -1, decision
     exits = sorted((step, index) for index, step in enumerate(steps) if step is not None)
@@ -267,7 +268,7 @@ def early_decision_step(ensemble, values, steps, buy, sell):
             lower += value - tree.minimum
             upper -= tree.maximum - value
             position += 1
-        decision = verdict()
+        decision = verdict(lower, upper, buy, sell)
         if decision is not None:
             return step, decision
     return None, None

@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .ensemble import GROUP_LANES, GROUPS
+from .ensemble import GROUP_LANES, GROUPS, verdict
 from .profile import FEATURES, KIND_CONST, KIND_DERIVED, KIND_FIELD, ROLE_KEY, ROLE_PRICE
 
 ITEM_BYTES = 8
@@ -118,16 +118,6 @@ def profile_layout(profile):
                   np.array([tree.minimum for tree in ensemble.trees], dtype=np.int64),
                   np.array([tree.maximum for tree in ensemble.trees], dtype=np.int64),
                   ensemble.lower_sum, ensemble.upper_sum, list(queues.items()))
-
-
-def verdict(lower, upper, buy, sell):
-    if lower >= buy:
-        return 1
-    if upper <= sell:
-        return 2
-    if lower > sell and upper < buy:
-        return 0
-    return None
 
 
 # ----------------------------------------------------------------------------
