@@ -547,6 +547,13 @@ stream takes one beat per cycle in the priority order of the table.
      - Frame end
      - Every context that owed a beat when the frame end arrived has sent it
 
+A decision of acc reaches trg in its own cycle with no register in between,
+and it arrives late in that cycle. Whether each context may pass a none or a
+buy or sell is therefore formed from registers beforehand, as are the waiting
+beat and the frame end. The decision's context, decoded to a one-hot, only
+selects one of those terms and one context's fields, and the pass then
+selects between those fields and the prepared beat.
+
 The oldest context is released when its end event has arrived and every landing
 it announced has been counted, its map result has arrived (canary contexts have
 none), ``cmp_fsb_busy`` and ``acc_fsb_busy`` are clear for it, its decision

@@ -142,11 +142,18 @@ module ofg_fsb_stream (
   // ==========================================================================
   // The map result is read from context registers only, so the path from
   // acc to trg is a context select and a gate. A buy or sell whose map
-  // result has not arrived waits as a pending beat.
-  wire acc_owed = owed_q[acc_fsb_dec_ctx] & ~ctx_decided[acc_fsb_dec_ctx];
-  wire acc_map_seen = ctx_mapped_seen[acc_fsb_dec_ctx];
-  wire acc_pass = acc_fsb_dec_valid & acc_owed &
-                  ((acc_fsb_dec_decision == OFG_DEC_NONE) | acc_map_seen);
+  // result has not arrived waits as a pending beat. The decision arrives
+  // late in the cycle, so every context is judged from registers first and
+  // the decision's context only selects through a one-hot. The prepared
+  // terms, the one-hot and the pass are kept nets, because the mapper sees
+  // no port budget and would otherwise chain the select into the gate.
+  (* keep *) wire [CTX-1:0] take_none = owed_q & ~ctx_decided;
+  (* keep *) wire [CTX-1:0] take_any = take_none & ctx_mapped_seen;
+
+  (* keep *) wire [CTX-1:0] acc_hot = {{(CTX - 1) {1'b0}}, 1'b1} << acc_fsb_dec_ctx;
+  wire acc_none = (acc_fsb_dec_decision == OFG_DEC_NONE);
+  wire [CTX-1:0] acc_take = acc_none ? take_none : take_any;
+  (* keep *) wire acc_pass = acc_fsb_dec_valid & |(acc_hot & acc_take);
 
   // ==========================================================================
   // Waiting beats, oldest context first
@@ -174,20 +181,18 @@ module ofg_fsb_stream (
     pend_ctx = retire_ctx + pend_offset;
   end
 
-  wire                   pend_go = pend_any & ~acc_pass;
-
   // ==========================================================================
   // Frame-end FIFO
   // ==========================================================================
   // Each frame end keeps the set of contexts that owed a beat when it
   // arrived, and leaves once that set is empty.
-  reg  [OFG_FRAME_W-1:0] eof_frame_q                    [0:EOF_DEPTH-1];
-  reg                    eof_ok_q                       [0:EOF_DEPTH-1];
-  reg  [        CTX-1:0] eof_wait_q                     [0:EOF_DEPTH-1];
-  reg  [  EOF_PTR_W-1:0] eof_rd_q;
-  reg  [  EOF_PTR_W-1:0] eof_wr_q;
-  reg  [  EOF_CNT_W-1:0] eof_count_q;
-  reg                    run_q;
+  reg [OFG_FRAME_W-1:0] eof_frame_q [0:EOF_DEPTH-1];
+  reg                   eof_ok_q    [0:EOF_DEPTH-1];
+  reg [        CTX-1:0] eof_wait_q  [0:EOF_DEPTH-1];
+  reg [  EOF_PTR_W-1:0] eof_rd_q;
+  reg [  EOF_PTR_W-1:0] eof_wr_q;
+  reg [  EOF_CNT_W-1:0] eof_count_q;
+  reg                   run_q;
 
   assign fsb_msg_eof_ready = run_q & (eof_count_q != EOF_FULL);
 
@@ -236,21 +241,9 @@ module ofg_fsb_stream (
   // ==========================================================================
   // Beat select
   // ==========================================================================
-  reg [CTX-1:0] sent_onehot;
+  wire [CTX-1:0] pend_hot = {{(CTX - 1) {1'b0}}, pend_any} << pend_ctx;
 
-  always @(*) begin
-    sent_onehot = {CTX{1'b0}};
-    if (acc_pass) begin
-      sent_onehot[acc_fsb_dec_ctx] = 1'b1;
-    end else if (pend_go) begin
-      sent_onehot[pend_ctx] = 1'b1;
-    end
-  end
-
-  assign sent          = sent_onehot;
-  assign fsb_trg_valid = acc_pass | pend_go | eof_go;
-  assign fsb_trg_kind  = eof_go ? OFG_RET_FRAME_END : OFG_RET_DECISION;
-  assign fsb_trg_ok    = eof_go & eof_ok_q[eof_rd_q];
+  assign sent = acc_pass ? acc_hot : pend_hot;
 
   // A decision taken before its abort stands, so the beat carries ABORT only
   // when the abort itself gave the none.
@@ -263,50 +256,119 @@ module ofg_fsb_stream (
     end
   endfunction
 
-  // Each source indexes the context state on its own, so the pass-through
-  // from acc does not wait on the select.
-  wire [CTX_W-1:0] acc_ctx = acc_fsb_dec_ctx;
-  wire [OFG_FLAGS_W-1:0] acc_flags = ctx_flags[acc_ctx*OFG_FLAGS_W+:OFG_FLAGS_W];
-  wire [OFG_FLAGS_W-1:0] pend_flags = ctx_flags[pend_ctx*OFG_FLAGS_W+:OFG_FLAGS_W];
+  // Acc beat fields per context
+  (* keep *) reg [CTX*OFG_FLAGS_W-1:0] acc_flags;
+  (* keep *) reg [CTX*OFG_SLOT_W-1:0] acc_slot;
+  (* keep *) reg [CTX*OFG_RGRP_W-1:0] acc_rgroup;
+  (* keep *) reg [CTX-1:0] acc_mapped;
+  (* keep *) reg [CTX-1:0] acc_enable;
+  integer c;
 
   always @(*) begin
+    for (c = 0; c < CTX; c = c + 1) begin
+      acc_flags[c*OFG_FLAGS_W+:OFG_FLAGS_W] =
+          beat_flags(ctx_flags[c*OFG_FLAGS_W+:OFG_FLAGS_W], 1'b0);
+      acc_slot[c*OFG_SLOT_W+:OFG_SLOT_W] = ctx_slot[c*OFG_SLOT_W+:OFG_SLOT_W] &
+                                           {OFG_SLOT_W{ctx_mapped_seen[c]}};
+      acc_rgroup[c*OFG_RGRP_W+:OFG_RGRP_W] = ctx_rgroup[c*OFG_RGRP_W+:OFG_RGRP_W] &
+                                             {OFG_RGRP_W{ctx_mapped_seen[c]}};
+      acc_mapped[c] = ctx_mapped[c] & ctx_mapped_seen[c];
+      acc_enable[c] = ctx_enable[c] & ctx_mapped_seen[c];
+    end
+  end
+
+  // Waiting beat and frame end, from registers
+  wire eof_alone = eof_head_clear & ~pend_any;
+
+  (* keep *) wire [DEC_W-1:0] pend_decision = ctx_decision[pend_ctx*DEC_W+:DEC_W];
+  (* keep *) wire [OFG_SCORE_W-1:0] pend_score = ctx_dec_score[pend_ctx*OFG_SCORE_W+:OFG_SCORE_W];
+  (* keep *) wire [OFG_SEQ_W-1:0] pend_seq = ctx_seq[pend_ctx*OFG_SEQ_W+:OFG_SEQ_W];
+  (* keep *) wire [OFG_EPOCH_W-1:0] pend_epoch = ctx_epoch[pend_ctx*OFG_EPOCH_W+:OFG_EPOCH_W];
+  (* keep *) wire [OFG_STAMP_W-1:0] pend_stamp = ctx_stamp[pend_ctx*OFG_STAMP_W+:OFG_STAMP_W];
+  (* keep *)
+  wire [OFG_FRAME_W-1:0] pend_frame = eof_alone ? eof_frame_q[eof_rd_q] :
+                                                  ctx_frame[pend_ctx*OFG_FRAME_W+:OFG_FRAME_W];
+  (* keep *)
+  wire [OFG_FLAGS_W-1:0] pend_flags = beat_flags(
+      ctx_flags[pend_ctx*OFG_FLAGS_W+:OFG_FLAGS_W], ctx_dec_abort[pend_ctx]
+  );
+  (* keep *) wire [OFG_SLOT_W-1:0] pend_slot = ctx_slot[pend_ctx*OFG_SLOT_W+:OFG_SLOT_W];
+  (* keep *) wire [OFG_RGRP_W-1:0] pend_rgroup = ctx_rgroup[pend_ctx*OFG_RGRP_W+:OFG_RGRP_W];
+  (* keep *) wire pend_mapped = ctx_mapped[pend_ctx];
+  (* keep *) wire pend_enable = ctx_enable[pend_ctx];
+  (* keep *) wire pend_valid = pend_any | eof_head_clear;
+  (* keep *) wire eof_ok = eof_alone & eof_ok_q[eof_rd_q];
+
+  // fsb_trg_kind relies on OFG_RET_FRAME_END being 1. Written as a select of
+  // the two kinds, the same logic mapped 67 ps slower to fsb_trg_decision.
+  assign fsb_trg_valid = acc_pass | pend_valid;
+  assign fsb_trg_kind  = eof_alone & ~acc_pass;
+  assign fsb_trg_ok    = eof_ok & ~acc_pass;
+
+  // Select by the decision's context
+  reg [OFG_FLAGS_W-1:0] hot_flags;
+  reg [OFG_SEQ_W-1:0] hot_seq;
+  reg [OFG_EPOCH_W-1:0] hot_epoch;
+  reg [OFG_STAMP_W-1:0] hot_stamp;
+  reg [OFG_FRAME_W-1:0] hot_frame;
+  reg [OFG_SLOT_W-1:0] hot_slot;
+  reg [OFG_RGRP_W-1:0] hot_rgroup;
+  reg hot_mapped;
+  reg hot_enable;
+  integer h;
+
+  always @(*) begin
+    hot_flags  = {OFG_FLAGS_W{1'b0}};
+    hot_seq    = {OFG_SEQ_W{1'b0}};
+    hot_epoch  = {OFG_EPOCH_W{1'b0}};
+    hot_stamp  = {OFG_STAMP_W{1'b0}};
+    hot_frame  = {OFG_FRAME_W{1'b0}};
+    hot_slot   = {OFG_SLOT_W{1'b0}};
+    hot_rgroup = {OFG_RGRP_W{1'b0}};
+    hot_mapped = 1'b0;
+    hot_enable = 1'b0;
+    for (h = 0; h < CTX; h = h + 1) begin
+      hot_flags  = hot_flags | (acc_flags[h*OFG_FLAGS_W+:OFG_FLAGS_W] & {OFG_FLAGS_W{acc_hot[h]}});
+      hot_seq    = hot_seq | (ctx_seq[h*OFG_SEQ_W+:OFG_SEQ_W] & {OFG_SEQ_W{acc_hot[h]}});
+      hot_epoch  = hot_epoch | (ctx_epoch[h*OFG_EPOCH_W+:OFG_EPOCH_W] & {OFG_EPOCH_W{acc_hot[h]}});
+      hot_stamp  = hot_stamp | (ctx_stamp[h*OFG_STAMP_W+:OFG_STAMP_W] & {OFG_STAMP_W{acc_hot[h]}});
+      hot_frame  = hot_frame | (ctx_frame[h*OFG_FRAME_W+:OFG_FRAME_W] & {OFG_FRAME_W{acc_hot[h]}});
+      hot_slot   = hot_slot | (acc_slot[h*OFG_SLOT_W+:OFG_SLOT_W] & {OFG_SLOT_W{acc_hot[h]}});
+      hot_rgroup = hot_rgroup | (acc_rgroup[h*OFG_RGRP_W+:OFG_RGRP_W] & {OFG_RGRP_W{acc_hot[h]}});
+      hot_mapped = hot_mapped | (acc_mapped[h] & acc_hot[h]);
+      hot_enable = hot_enable | (acc_enable[h] & acc_hot[h]);
+    end
+    hot_flags[OFG_FLAG_EARLY] = acc_fsb_dec_early;
+  end
+
+  // Acc beat or prepared values
+  always @(*) begin
     if (acc_pass) begin
-      fsb_trg_decision              = acc_fsb_dec_decision;
-      fsb_trg_early                 = acc_fsb_dec_early;
-      fsb_trg_score                 = acc_fsb_dec_score;
-      fsb_trg_seq                   = ctx_seq[acc_ctx*OFG_SEQ_W+:OFG_SEQ_W];
-      fsb_trg_epoch                 = ctx_epoch[acc_ctx*OFG_EPOCH_W+:OFG_EPOCH_W];
-      fsb_trg_stamp                 = ctx_stamp[acc_ctx*OFG_STAMP_W+:OFG_STAMP_W];
-      fsb_trg_frame                 = ctx_frame[acc_ctx*OFG_FRAME_W+:OFG_FRAME_W];
-      fsb_trg_flags                 = beat_flags(acc_flags, 1'b0);
-      fsb_trg_flags[OFG_FLAG_EARLY] = acc_fsb_dec_early;
-      if (acc_map_seen) begin
-        fsb_trg_slot   = ctx_slot[acc_ctx*OFG_SLOT_W+:OFG_SLOT_W];
-        fsb_trg_rgroup = ctx_rgroup[acc_ctx*OFG_RGRP_W+:OFG_RGRP_W];
-        fsb_trg_mapped = ctx_mapped[acc_ctx];
-        fsb_trg_enable = ctx_enable[acc_ctx];
-      end else begin
-        fsb_trg_slot   = {OFG_SLOT_W{1'b0}};
-        fsb_trg_rgroup = {OFG_RGRP_W{1'b0}};
-        fsb_trg_mapped = 1'b0;
-        fsb_trg_enable = 1'b0;
-      end
+      fsb_trg_decision = acc_fsb_dec_decision;
+      fsb_trg_early    = acc_fsb_dec_early;
+      fsb_trg_score    = acc_fsb_dec_score;
+      fsb_trg_seq      = hot_seq;
+      fsb_trg_epoch    = hot_epoch;
+      fsb_trg_stamp    = hot_stamp;
+      fsb_trg_frame    = hot_frame;
+      fsb_trg_flags    = hot_flags;
+      fsb_trg_slot     = hot_slot;
+      fsb_trg_rgroup   = hot_rgroup;
+      fsb_trg_mapped   = hot_mapped;
+      fsb_trg_enable   = hot_enable;
     end else begin
-      fsb_trg_decision = ctx_decision[pend_ctx*DEC_W+:DEC_W];
+      fsb_trg_decision = pend_decision;
       fsb_trg_early    = pend_flags[OFG_FLAG_EARLY];
-      fsb_trg_score    = ctx_dec_score[pend_ctx*OFG_SCORE_W+:OFG_SCORE_W];
-      fsb_trg_seq      = ctx_seq[pend_ctx*OFG_SEQ_W+:OFG_SEQ_W];
-      fsb_trg_epoch    = ctx_epoch[pend_ctx*OFG_EPOCH_W+:OFG_EPOCH_W];
-      fsb_trg_stamp    = ctx_stamp[pend_ctx*OFG_STAMP_W+:OFG_STAMP_W];
-      fsb_trg_frame    = ctx_frame[pend_ctx*OFG_FRAME_W+:OFG_FRAME_W];
-      fsb_trg_flags    = beat_flags(pend_flags, ctx_dec_abort[pend_ctx]);
-      fsb_trg_slot     = ctx_slot[pend_ctx*OFG_SLOT_W+:OFG_SLOT_W];
-      fsb_trg_rgroup   = ctx_rgroup[pend_ctx*OFG_RGRP_W+:OFG_RGRP_W];
-      fsb_trg_mapped   = ctx_mapped[pend_ctx];
-      fsb_trg_enable   = ctx_enable[pend_ctx];
-      if (eof_go) begin
-        fsb_trg_frame = eof_frame_q[eof_rd_q];
-      end
+      fsb_trg_score    = pend_score;
+      fsb_trg_seq      = pend_seq;
+      fsb_trg_epoch    = pend_epoch;
+      fsb_trg_stamp    = pend_stamp;
+      fsb_trg_frame    = pend_frame;
+      fsb_trg_flags    = pend_flags;
+      fsb_trg_slot     = pend_slot;
+      fsb_trg_rgroup   = pend_rgroup;
+      fsb_trg_mapped   = pend_mapped;
+      fsb_trg_enable   = pend_enable;
     end
   end
 
