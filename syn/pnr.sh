@@ -95,6 +95,16 @@ declare -A io_constraints=(
   [ofg_fsb]="$root/syn/pnr/ofg_fsb_io.tcl"
 )
 
+# In the layout of ofg_fsb on commit 34785f2 the registers of outputs with
+# 200 and 240 ps budgets sat in the context logic 80 to 100 um from their
+# pins. Routed wire to the pins took up to 168 ps, and fsb_mdl_release_valid
+# and fsb_log_epoch missed setup by 131 and 52 ps. Repair sizes and buffers
+# but never moves a cell, so these register chains are moved next to their
+# pins before legalization.
+declare -A pre_detail_place=(
+  [ofg_fsb]="$root/syn/pnr/output_chains.tcl"
+)
+
 # ofg_fsb wired 96 input bits straight to output ports, which ended each hold
 # repair call early (see the script). The unit has no such wire now, and the
 # repeated calls are kept until a layout shows one call is enough. They stop
@@ -154,6 +164,9 @@ flow() {
   fi
   if [[ -n ${io_constraints[$1]:-} ]]; then
     settings+=("IO_CONSTRAINTS=${io_constraints[$1]}")
+  fi
+  if [[ -n ${pre_detail_place[$1]:-} ]]; then
+    settings+=("PRE_DETAIL_PLACE_TCL=${pre_detail_place[$1]}")
   fi
   if [[ -n ${post_cts[$1]:-} ]]; then
     settings+=("POST_CTS_TCL=${post_cts[$1]}")
