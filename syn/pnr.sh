@@ -79,11 +79,18 @@ declare -A macro_placement=(
 # ofg_msg has ten of the same register files, which the macro placer packs in
 # rows 4 um apart, so it gets the same clusters.
 #
+# Nearly all flops of ofg_fsb lie in the lower 125 um of the die, and a few
+# dozen stand at their pins on the other edges. Each split of the register
+# tree gives a branch at most 60% of the sinks by default, so those few joined
+# a branch point among the others and hung on leaf wires of up to 210 um, which
+# clocked them up to 160 ps after the reference flop of the port delays. A ratio
+# of 0.97 lets one branch of the tree run out to them.
+#
 # In the layout of ofg_rx on commit 34785f2, detailed placement after CTS
 # found no legal site for one dummy load that CTS had added to balance the
 # tree, and the flow stopped, so ofg_rx gets no dummy loads.
 declare -A cts_args=(
-  [ofg_fsb]="-sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 -macro_clustering_max_diameter 10"
+  [ofg_fsb]="-sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 -macro_clustering_max_diameter 10 -clustering_unbalance_ratio 0.97"
   [ofg_msg]="-sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 -macro_clustering_max_diameter 10"
   [ofg_rx]="-sink_clustering_enable -repair_clock_nets -dont_use_dummy_load"
 )
