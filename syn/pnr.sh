@@ -107,9 +107,12 @@ declare -A io_constraints=(
 # pins. Routed wire to the pins took up to 168 ps, and fsb_mdl_release_valid
 # and fsb_log_epoch missed setup by 131 and 52 ps. Repair sizes and buffers
 # but never moves a cell, so these register chains are moved next to their
-# pins before legalization.
+# pins before legalization. In the layout of ofg_ist on commit 034a953 the
+# register of ist_fsb_map_enable stood in the middle of the die, 200 um from
+# its pin, and missed by 109 ps, so ofg_ist takes the same step.
 declare -A pre_detail_place=(
   [ofg_fsb]="$root/syn/pnr/output_chains.tcl"
+  [ofg_ist]="$root/syn/pnr/output_chains.tcl"
 )
 
 # ofg_fsb wired 96 input bits straight to output ports, which ended each hold
@@ -151,6 +154,14 @@ declare -A global_route_layers=(
   [ofg_cmp]="$root/syn/pnr/ofg_cmp_fastroute.tcl"
 )
 
+# With its output registers at the pins, global routing of ofg_fsb left one
+# M6 edge at 7 tracks against 6 after 30 congestion iterations and stopped
+# the flow. It gets more iterations and hands what overflow is left to
+# detailed routing, whose DRC count still decides the result.
+declare -A global_route_args=(
+  [ofg_fsb]="-congestion_iterations 50 -congestion_report_iter_step 5 -verbose -allow_congestion"
+)
+
 flow() {
   local params=${reduced[$1]:-}
   local settings=()
@@ -186,6 +197,9 @@ flow() {
   fi
   if [[ -n ${global_route_layers[$1]:-} ]]; then
     settings+=("FASTROUTE_TCL=${global_route_layers[$1]}")
+  fi
+  if [[ -n ${global_route_args[$1]:-} ]]; then
+    settings+=("GLOBAL_ROUTE_ARGS=${global_route_args[$1]}")
   fi
   make -f "$flow_home/Makefile" \
     DESIGN_CONFIG="$root/syn/pnr/config.mk" \
