@@ -1901,5 +1901,6 @@ The targets outside CI are release checks and long runs.
    * - ``make gls``
      - No
      - Unit netlist reset checks and ``top.test_smoke`` at gate level
-     - The ``make synth`` tools, Icarus 13 and Verilator, and 5.6 GB for the
-       smoke build, 56 minutes in all beside layouts (commit d130fe0)
+     - The ``make synth`` tools, Icarus 13 and Verilator, and 5.4 GB for the
+       smoke build, 84 minutes in all beside a layout and a CI run (commit
+       928b91a)

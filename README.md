@@ -77,7 +77,7 @@ Verification Plan, section 12.1.
 | CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | 648 passed and 0 failed, with 12 failing tests listed as known issues, on a clean clone with an empty HOME. The run took 3,812 s beside a layout, and test ended at 2,669 s, so both aims were missed. The CI run of commit 2065f71 took 1,489 s in all | 9a63a6e | `make ci` |
 | Synthesis | the full-size design synthesized and timed at 390.625 MHz | 2,824,711 cells and 280 macros with no negative setup slack. The worst setup slack is +419.7 ps inside a unit and +414.5 ps between units, and hold is +5.9 ps before layout | 034a953 | `make synth` |
 | Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | Missed. ofg_rx, ofg_msg, ofg_cmp, ofg_acc, ofg_trg, ofg_log, ofg_mdl and ofg_csr pass against the current per-net port budgets. ofg_fsb misses setup by 131.0 ps at the slow corner and 25.6 ps at the fast corner in its sixth attempt, and ofg_ist by 109.0 ps at one output on the current RTL. Section 4 gives the figures of every unit | Per unit | `make pnr` |
-| Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | All ten unit reset checks passed (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passed with nine unit netlists and ofg_cmp as RTL, in 56 min beside layouts. The full netlist has not been simulated (gls::cmp_full_size) | d130fe0 | `make gls` |
+| Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | All ten unit reset checks passed (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passed with nine unit netlists and ofg_cmp as RTL, in 84 min beside a layout, layout trials and a CI run. The full netlist has not been simulated (gls::cmp_full_size) | 928b91a | `make gls` |
 
 The synthesis figures of every unit, the layout settings and the gate-level
 runs are given in the Implementation Notes, sections 1, 2 and 3.
