@@ -76,7 +76,7 @@ Verification Plan, section 12.1.
 | Bank protocol models | each model within five minutes, what it leaves out stated | Four models pass, the largest with 3,470,816 states in 166 s. Their checks and omissions are given in the Interface Specification, section 11.5 | b4472b2 | `make model` |
 | CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | 648 passed and 0 failed, with 12 failing tests listed as known issues, on a clean clone with an empty HOME. The run took 3,812 s beside a layout, and test ended at 2,669 s, so both aims were missed. The CI run of commit 2065f71 took 1,489 s in all | 9a63a6e | `make ci` |
 | Synthesis | the full-size design synthesized and timed at 390.625 MHz | 2,824,711 cells and 280 macros with no negative setup slack. The worst setup slack is +419.7 ps inside a unit and +414.5 ps between units, and hold is +5.9 ps before layout | 034a953 | `make synth` |
-| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | Missed. ofg_rx, ofg_msg, ofg_cmp, ofg_acc, ofg_trg, ofg_log, ofg_mdl and ofg_csr pass against the current per-net port budgets. ofg_fsb misses setup by 131.0 ps at the slow corner and 25.6 ps at the fast corner in its sixth attempt, and ofg_ist by 109.0 ps at one output on the current RTL. Section 4 gives the figures of every unit | Per unit | `make pnr` |
+| Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | Missed. Nine units pass against the current per-net port budgets. ofg_fsb misses setup by 165.1 ps at the slow corner and 13.3 ps at the fast corner, and fast-corner hold by 6.9 ps, in its seventh attempt on the current RTL. Section 4 gives the figures of every unit | Per unit | `make pnr` |
 | Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | All ten unit reset checks passed (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passed with nine unit netlists and ofg_cmp as RTL, in 84 min beside a layout, layout trials and a CI run. The full netlist has not been simulated (gls::cmp_full_size) | 928b91a | `make gls` |
 
 The synthesis figures of every unit, the layout settings and the gate-level
@@ -97,7 +97,7 @@ longer count.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | ofg_rx | full | 86ed2c3 | b00e8bf | 8,342 | 0 | 0 | +81.2 / +27.5 ps | +172.7 / +22.1 ps | pass | 34785f2 stopped in CTS, c6d0c8a missed WC setup by 29.3 ps, RTL changed since |
 | ofg_msg | `LANDINGS 1 TYPES 2` | 034a953 | b00e8bf | 48,567 | 0 | 0 | +14.3 / +29.3 ps | +75.3 / +19.7 ps | pass | c6d0c8a missed WC setup by 12.9 ps, e50b64d by 11.5 ps and 2065f71 by 166.1 ps, RTL changed since |
-| ofg_ist | full | 034a953 | b00e8bf | 60,787 | 0 | 0 | −109.0 / +34.6 ps | +40.8 / +25.9 ps | missed WC setup at one output (pnr::ofg_ist) | 3d78b39 missed WC setup by 8.2 ps and 8822073 by 2.0 ps at the same output, RTL changed since |
+| ofg_ist | full | 8bcf3ef | b00e8bf | 60,787 | 0 | 0 | +35.5 / +44.1 ps | +139.3 / +18.6 ps | pass | 034a953 missed WC setup by 109.0 ps, 3d78b39 by 8.2 ps and 8822073 by 2.0 ps at the same output |
 | ofg_fsb | full | 34785f2 | b00e8bf | 17,961 | 0 | 0 | −131.0 / +36.5 ps | −25.6 / +12.0 ps | missed setup at 13 endpoints (pnr::ofg_fsb) | e6c2082 missed WC setup by 83.0 ps, 041a14d stopped at −293.4 ps after clock-tree synthesis, c6d0c8a at −649.7 ps, 03edd11 at −651.4 ps after global routing, 456b5d0 missed |
 | ofg_cmp | `GROUPS 1 LANES 4` | 7a13b4f | b00e8bf | 36,717 | 0 | 0 | +11.7 / +20.7 ps | +121.0 / +18.7 ps | pass | c6d0c8a passed against the table of that commit, 9e4ce64 stopped in detailed routing |
 | ofg_acc | full | c6d0c8a | c6d0c8a | 22,683 | 0 | 0 | +22.0 / +54.6 ps | +140.1 / +21.8 ps | pass | 9404cdd passed, RTL changed since |
