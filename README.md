@@ -69,12 +69,12 @@ Verification Plan, section 12.1.
 | Swap safety | 1,000 commits under full load, no message under mixed epochs, no decision lost or duplicated | 1,000 commits over 38,064 messages in 3 min 51 s, with every trigger's epoch and score equal to the model's under its bank and no datagram dropped | 8822073 | `make swap` (top.test_swap_safety) |
 | Exactness | every score bit-exact against the model | Bit-exact for all four shapes. The model's scores equal those of onnxruntime's tree-ensemble regressor | 9a63a6e | `make test` (top.test_eval_scores, top.test_smoke, model.test_onnx) |
 | Regulation | at most σ + ρt triggers in any t cycles over the regulator sweep | Every σ from 1 to 16 at both rates within its bound, in the group and the global sweep, with `tready` free and with it held low about a third of the cycles | 9a63a6e | `make test` (top.test_regulators) |
-| Coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | Met by every unit over 533 tests, with lines from 98.8% (fsb) to 100%, branches from 97.9% (msg) to 100%, and 52 of 52 cover points of the Verification Plan, section 6 | 9a63a6e | `make coverage` |
+| Coverage | 90% of lines and branches, every exclusion with a reason, the test plan's cover points | Met by every unit over 539 tests, with lines from 99.2% (msg) to 100%, branches from 97.9% (msg) to 100%, and 52 of 52 cover points of the Verification Plan, section 6 | 9a9124f | `make coverage` |
 | Formal | one epoch per message, early decisions that agree with the full score and at most σ + ρt triggers at two trees of depth 2, and at small sizes ordering, exclusive ownership, nothing lost or duplicated and progress within a bound | 19 passed, 17 of them unbounded. The carry-save tree is proved complete at 4 operands and level by level at its full 32 operands of 22 bits, with no wrap of its sum. The proofs cover order and no loss or duplication in three FIFOs and the command queue, bank and context ownership, a log record at the FIFO head within two cycles, no trigger or confirm newly presented during a halt on ofg_trg at full size, and the wraps of the statistics counters, the epoch and the 64-bit cycle count read as CYCLE_LO then CYCLE_HI | 9a63a6e | `make formal` |
 | Mutants | 30 one-line faults, half in control logic, every survivor caught or proved equivalent, at most two waived | 30 rows, all passed and none waived. 16 are in control and 14 in data, because a row redrawn for a removed data line came out as control. M31 is proved equivalent by eqy, which CI does not run, and M37 by the proof fsb_mapped | 9a63a6e | `make mutants` |
 | Lint and elaboration | Verilator -Wall and slang with every waiver given a reason, no unintended latch, loop, undriven or multiply driven net | Passed | 9a63a6e | `make lint`, `make elab` |
 | Bank protocol models | each model within five minutes, what it leaves out stated | Four models pass, the largest with 3,470,816 states in 166 s. Their checks and omissions are given in the Interface Specification, section 11.5 | b4472b2 | `make model` |
-| CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | 648 passed and 0 failed, with 12 failing tests listed as known issues, on a clean clone with an empty HOME. The run took 3,812 s beside a layout, and test ended at 2,669 s, so both aims were missed. The CI run of commit 2065f71 took 1,489 s in all | 9a63a6e | `make ci` |
+| CI time | ten minutes for lint, elab and test, half an hour for the whole run (aims) | 654 passed and 0 failed, with 13 failing tests listed as known issues, on a clean clone with an empty HOME. The run took 2,632 s beside a layout and a gate-level run, and test ended at 1,859 s, so both aims were missed. The CI run of commit 2065f71 took 1,489 s in all | 9a9124f | `make ci` |
 | Synthesis | the full-size design synthesized and timed at 390.625 MHz | 2,824,711 cells and 280 macros with no negative setup slack. The worst setup slack is +419.7 ps inside a unit and +414.5 ps between units, and hold is +5.9 ps before layout | 034a953 | `make synth` |
 | Layout | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, separate minimum and maximum delays on every port | Missed. Nine units pass against the current per-net port budgets. ofg_fsb misses setup by 165.1 ps at the slow corner and 13.3 ps at the fast corner, and fast-corner hold by 6.9 ps, in its seventh attempt on the current RTL. Section 4 gives the figures of every unit | Per unit | `make pnr` |
 | Gate-level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | All ten unit reset checks passed (ofg_cmp at `GROUPS 2 LANES 8`), and top.test_smoke passed with nine unit netlists and ofg_cmp as RTL, in 84 min beside a layout, layout trials and a CI run. The full netlist has not been simulated (gls::cmp_full_size) | 928b91a | `make gls` |
@@ -98,7 +98,7 @@ longer count.
 | ofg_rx | full | 86ed2c3 | b00e8bf | 8,342 | 0 | 0 | +81.2 / +27.5 ps | +172.7 / +22.1 ps | pass | 34785f2 stopped in CTS, c6d0c8a missed WC setup by 29.3 ps, RTL changed since |
 | ofg_msg | `LANDINGS 1 TYPES 2` | 034a953 | b00e8bf | 48,567 | 0 | 0 | +14.3 / +29.3 ps | +75.3 / +19.7 ps | pass | c6d0c8a missed WC setup by 12.9 ps, e50b64d by 11.5 ps and 2065f71 by 166.1 ps, RTL changed since |
 | ofg_ist | full | 8bcf3ef | b00e8bf | 60,787 | 0 | 0 | +35.5 / +44.1 ps | +139.3 / +18.6 ps | pass | 034a953 missed WC setup by 109.0 ps, 3d78b39 by 8.2 ps and 8822073 by 2.0 ps at the same output |
-| ofg_fsb | full | 34785f2 | b00e8bf | 17,961 | 0 | 0 | −131.0 / +36.5 ps | −25.6 / +12.0 ps | missed setup at 13 endpoints (pnr::ofg_fsb) | e6c2082 missed WC setup by 83.0 ps, 041a14d stopped at −293.4 ps after clock-tree synthesis, c6d0c8a at −649.7 ps, 03edd11 at −651.4 ps after global routing, 456b5d0 missed |
+| ofg_fsb | full | 8bcf3ef | b00e8bf | 18,073 | 0 | 0 | −165.1 / +34.6 ps | −13.3 / −6.9 ps | missed setup at both corners and fast-corner hold (pnr::ofg_fsb) | 34785f2 missed WC setup by 131.0 ps, e6c2082 by 83.0 ps, 041a14d stopped at −293.4 ps after clock-tree synthesis, c6d0c8a at −649.7 ps, 03edd11 at −651.4 ps after global routing, 456b5d0 missed |
 | ofg_cmp | `GROUPS 1 LANES 4` | 7a13b4f | b00e8bf | 36,717 | 0 | 0 | +11.7 / +20.7 ps | +121.0 / +18.7 ps | pass | c6d0c8a passed against the table of that commit, 9e4ce64 stopped in detailed routing |
 | ofg_acc | full | c6d0c8a | c6d0c8a | 22,683 | 0 | 0 | +22.0 / +54.6 ps | +140.1 / +21.8 ps | pass | 9404cdd passed, RTL changed since |
 | ofg_trg | full | 34785f2 | b00e8bf | 33,571 | 0 | 0 | +18.7 / +67.8 ps | +116.7 / +26.4 ps | pass | 5257cbf missed WC setup by 3.2 ps against the table of c6d0c8a, RTL changed since |
